@@ -1,0 +1,161 @@
+Design review findings
+======================
+
+The architecture was reviewed before design work by reviewers who had no part
+in it. Each finding below was shown with a concrete failing case, and the plan
+was changed to remove it. Cycle numbers count from phase 0 of crossing k. The
+last column names the test or run that shows the fix holds, or says that none
+exists yet.
+
+DR-1 to DR-12 came from the first review of the plan. DR-13 to DR-18 came from
+a second reading of the plan against the requirements, and were settled in the
+interface specification and the design before the units were written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Eighteen clusters of k arrive in its last nine cycles, so k closes near
+       cycle 72. A watchdog that wants one close per crossing sees none in
+       k + 7 and resyncs, losing 14 good crossings.
+     - serious
+     - A stall is a crossing with no close by its deadline plus a margin, or a
+       frame slot without a frame. The watchdog is held off after reset,
+       initialization and resync.
+     - ``burst`` checks that no frame is lost or late. The watchdog is not
+       built yet, so the forced-stall test does not exist.
+   * - DR-2
+     - With a 4-bit tag a bank meets the same tag after 1,152 cycles. A sweep
+       that visits a word only every 1,152 cycles lets crossing k + 128 add
+       the stale votes of k.
+     - serious
+     - Every word is visited at least once every 1,024 cycles. The sweep runs
+       in idle cycles from a credit that grows by one every four cycles, and
+       takes a vote cycle only at the credit limit, which bounds the gap at 768
+       cycles.
+     - Voter unit test (cell untouched for more than 128 crossings, then voted
+       from k + 128) and the visit-gap assertion of the voter checker.
+   * - DR-3
+     - Sweep, table writes and scrub taking vote cycles during a backlog drop
+       clusters in about 4 x 10^-3 of crossings.
+     - serious
+     - Votes have strict priority. Table readers are never stalled, and tables
+       read by every lane stay in flops.
+     - ``loss`` (Poisson mean 6, 100,000 crossings). Table writes and scrub
+       are not yet active during that run.
+   * - DR-4
+     - Port 0 holds 25 clusters ahead of its marker k at cycle 63. After the
+       forced close at cycle 90 its marker waits for the other ports forever.
+     - serious
+     - The merge keeps a closed-through number and pops every entry of a
+       closed crossing at a port head, counting clusters as queue drops.
+       Entries carry 8 sequence bits.
+     - ``flood`` (one port flooded past the deadline, then recovery).
+   * - DR-5
+     - An upset turns a queued cluster into a marker and stalls the merge, or
+       changes a write address and corrupts eight crossings.
+     - serious
+     - Queue entry type, sequence and bank carry parity, and a failing entry is
+       dropped and counted. The voter's address, bank and write enable carry
+       parity, and a failing write is suppressed.
+     - No injection test yet. The parity paths are built.
+   * - DR-6
+     - A crossing reset loads an earlier BCID, and a late hit of k - 1 maps
+       into k + 2.
+     - serious
+     - The intake matches the hit against a history of the last eight
+       crossings, the most recent match winning (extended by DR-18).
+     - ``lateness`` and ``orbit_wrap`` cover the history. The crossing-reset
+       command is not built yet, so the moving-BCID test does not exist.
+   * - DR-7
+     - After a swap the shadow is the stale bank, so the next partial update
+       and apply revert earlier settings.
+     - serious
+     - The live bank is copied into the freed bank after the drain.
+     - Not built yet.
+   * - DR-8
+     - A resync during a drain discards crossing S - 1, so a drain waiting for
+       its frame never ends and every later apply is refused.
+     - minor
+     - The drain is counted in crossings and a resync ends it.
+     - Not built yet.
+   * - DR-9
+     - An orbit length of 5 lets a hit seven crossings late alias to lateness
+       2.
+     - minor
+     - ``ORBIT_LENGTH`` refuses values below 16.
+     - ``orbit_wrap`` runs at the minimum. The refusal is in the register bus,
+       which has no pin access until the I2C target is built.
+   * - DR-10
+     - With offset 0 a road centred on 32b misses the nearest hit of bin 31
+       and picks one from bin 30.
+     - minor
+     - The road is centred on 32b + 16 + offset.
+     - Fitter unit test and ``bin_edge``.
+   * - DR-11
+     - The hit buffer, candidate slots and offsets are read wider than any
+       macro word, so the rule that maps large arrays to macros cannot hold.
+     - minor
+     - Arrays read wider than one macro word per cycle stay in flops.
+     - Not yet run. Synthesis of the full build has not been run.
+   * - DR-12
+     - Four cycles between the vote deadline and the candidates are too few
+       for 3x3 suppression and top four of 128.
+     - minor
+     - Candidates are due at cycle 104 and fits at 122, with the deadline
+       kept at 90.
+     - Collector unit test (results within nine cycles of the close) and the
+       fixed-latency check of every top-level test. Timing not yet run.
+   * - DR-13
+     - Synthesis merges the three copies of a voted register, which share
+       clock, reset and next value, so the netlist keeps one flop per bit.
+     - serious
+     - Each copy is a separate instance of the voting primitive, kept in
+       hierarchy, and the netlist is checked for three flops per voted bit.
+     - Not built yet. Triple voting is not built.
+   * - DR-14
+     - A hit of a crossing discarded by a resync arrives at a legal lateness,
+       raises a cell and leaves a candidate in a slot bank that no close
+       frees.
+     - serious
+     - A first live crossing, set at the end of initialization and at a
+       resync. Hits of earlier crossings are dropped as out of window, and the
+       merge's closed-through starts just before it.
+     - ``lateness`` covers hits of crossings before the end of
+       initialization. Resync is not built yet.
+   * - DR-15
+     - A masked strip on a busy port reads the mask every cycle, so a copy
+       that waits for an idle reader never runs and configuration locks.
+     - serious
+     - Flop tables are copied on their own path, independent of readers, and
+       the coefficient copy uses the cycles the fitter leaves free. The copy
+       is bounded at 520 cycles.
+     - Not built yet.
+   * - DR-16
+     - Eight hit-buffer slots in the small build lose about 11 clusters over
+       the loss run.
+     - serious
+     - The small build has 12 slots per layer, and the loss run fails on any
+       hit-buffer overflow.
+     - ``loss`` in both builds.
+   * - DR-17
+     - A second apply received in k + 1 is neither during the drain nor the
+       copy, so it switches again at S + 1.
+     - serious
+     - Refusal starts in the cycle an apply is received and lasts to the end
+       of the copy, judged at receipt.
+     - Not built yet.
+   * - DR-18
+     - A crossing reset that moves the BCID back leaves two history entries
+       with one BCID, and a late hit maps into the wrong crossing.
+     - serious
+     - Hits carry the 3-bit count of crossing resets and the history matches
+       BCID and count together, which is unique over eight crossings.
+     - Built into the ports and the history. The test needs the
+       crossing-reset command, which is not built yet.

@@ -1,0 +1,87 @@
+Medway-SF verification
+======================
+
+The block is checked by self-checking simulations in Verilator. Top-level
+tests drive the hit ports from a chamber front-end model, capture every link
+word and compare each frame bit for bit with a transaction-level reference
+model written from the interface specification. A back-end receiver model
+checks alignment, CRC and latency while the simulation runs. The hardest units
+(the voter's read-modify-write path, the collector's suppression and ranking
+and the fitter's arithmetic) also have testbenches of their own.
+
+Flow
+----
+
+A top-level test runs in three steps:
+
+#. ``dv/tb/msf_config_gen.py`` writes the configuration of the test
+   (geometry, offsets, coefficients, cuts) as a configuration file.
+#. The testbench (``dv/tb``) loads the configuration by backdoor deposit after
+   initialization, runs the stimulus of the test and writes a run log.
+#. ``dv/model/msf_check.py`` feeds the run log to the reference model
+   (``dv/model/msf_model.py``), compares every frame and counter, and
+   measures the targets.
+
+A test passes only when all three steps pass. Every simulation starts from a
+random initial state (``--x-initial unique`` and a seeded
+``+verilator+rand+reset+2``) with assertions on.
+
+Configuration file
+------------------
+
+One record per line, fields separated by spaces, numbers in hexadecimal:
+
+=====================================  ===================================================
+Record                                 Meaning
+=====================================  ===================================================
+``B <bank> <offset> <byte>``           byte at bank offset of physical bank 0 or 1, in the
+                                       layout of the interface specification
+``G <address> <byte>``                 global register byte
+=====================================  ===================================================
+
+Bytes not listed are zero. The testbench deposits bank bytes into the backdoor
+arrays of ``msf_config`` (see the design document) and global bytes into the
+global registers.
+
+Run log
+-------
+
+One record per line, fields separated by spaces. Crossing numbers are decimal
+and count from crossing 0 after the most recent reset. Data values are
+hexadecimal.
+
+=========================================================  ===================================================
+Record                                                     Written when
+=========================================================  ===================================================
+``R``                                                      reset ends; crossing numbering restarts
+``H <xing> <port> <layer> <strip> <bcid> <bcr>``           a hit is transferred in crossing xing
+``F <xing> <w0> ... <w8>``                                 the nine words sent in crossing xing
+``T <xing> <intercept> <slope> <mask>``                    truth of a generated track (decimal floats, 1/8
+                                                           strips and 1/8 strips per z unit; mask of layers
+                                                           hit, hexadecimal)
+``N <index> <value>``                                      a counter value at the end of the run
+``C <option>``                                             a check option of the test: ``noframes``
+                                                           (overflow tests), ``efficiency``, ``fit``
+=========================================================  ===================================================
+
+Test plan
+---------
+
+==============================================  =====================================================
+Case                                            Test
+==============================================  =====================================================
+Tracks, noise and jitter on fixed seeds         ``random``, both builds
+Back-to-back hits on one cell                   ``same_cell``
+A hit at lateness 6 and one at lateness 7       ``lateness``
+Hits of crossings before the first live one     ``lateness``
+Saturation with duplicate clusters              ``saturation``
+Crossing-counter wrap at the orbit length       ``orbit_wrap``
+Reset in mid-traffic, hit in the first cycle    ``reset_mid``
+after reset
+Burst at the end of the window (no frame lost)  ``burst``
+Flood of one port past the deadline, recovery   ``flood``
+Hits at both edges of an intercept bin          ``bin_edge``
+Loss at Poisson mean 6 over 100,000 crossings   ``loss`` (large build)
+Efficiency at 5% noise                          ``efficiency``
+Fit accuracy against NumPy                      every test with segments
+==============================================  =====================================================
