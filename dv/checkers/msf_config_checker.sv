@@ -1,0 +1,125 @@
+// Configuration unit checker
+
+`include "msf_defs.vh"
+
+module msf_config_checker #(
+    parameter NUM_LAYERS  = 8,
+    parameter COEF_ADDR_W = NUM_LAYERS + 1
+) (
+    input                                  clk,
+    input                                  rst,
+    input                                  init_busy,
+    input                                  xing_start,
+    input [                `MSF_SEQ_W-1:0] seq,
+    input                                  reg_wr_valid,
+    input                                  reg_rd_valid,
+    input                                  reg_rd_done,
+    input                                  coef_rd_valid,
+    input                                  coef_rd_bank,
+    input [                NUM_LAYERS-1:0] coef_rd_mask,
+    input                                  ram_rd_en,
+    input [               COEF_ADDR_W-1:0] ram_rd_addr,
+    input                                  ram_wr_en,
+    input                                  init_write,
+    input                                  init_done,
+    input                                  coef_commit,
+    input                                  live_bank,
+    input [              `MSF_EPOCH_W-1:0] epoch,
+    input [             `MSF_HB_BANKS-1:0] xing_bank,
+    input [`MSF_HB_BANKS*`MSF_EPOCH_W-1:0] xing_epoch,
+    input [               `MSF_BCID_W-1:0] orbit_length
+);
+
+  localparam DONE_LIMIT = 8;
+
+  logic       read_pending;
+  logic [3:0] read_age;
+
+  // Track the outstanding register read
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      read_pending <= 1'b0;
+      read_age <= 4'd0;
+    end else if (reg_rd_valid) begin
+      read_pending <= 1'b1;
+      read_age <= 4'd0;
+    end else if (reg_rd_done) begin
+      read_pending <= 1'b0;
+    end else if (read_pending) begin
+      read_age <= read_age + 4'd1;
+    end
+  end
+
+  // One register request at a time
+  a_one_request :
+  assert property (@(posedge clk) disable iff (rst) !(reg_rd_valid && reg_wr_valid));
+
+  a_read_outstanding :
+  assert property (@(posedge clk) disable iff (rst) reg_rd_valid |-> !read_pending || reg_rd_done);
+
+  // Reads finish within eight cycles
+  a_read_time :
+  assert property (@(posedge clk) disable iff (rst) read_pending |-> read_age < DONE_LIMIT);
+
+  a_done_pending :
+  assert property (@(posedge clk) disable iff (rst) reg_rd_done |-> read_pending);
+
+  // The fitter owns the coefficient read port
+  a_fitter_read :
+  assert property (@(posedge clk) disable iff (rst)
+    coef_rd_valid |-> ram_rd_en && ram_rd_addr == {coef_rd_bank, coef_rd_mask});
+
+  // Initialization writes every word before it ends
+  a_init_done :
+  assert property (@(posedge clk) disable iff (rst) $fell(init_busy) |-> init_done);
+
+  a_init_alone :
+  assert property (@(posedge clk) disable iff (rst) init_write |-> !coef_commit);
+
+  a_no_commit_in_init :
+  assert property (@(posedge clk) disable iff (rst) ram_wr_en && init_busy |-> init_write);
+
+  // Crossing table follows the live bank
+  a_xing_entry :
+  assert property (@(posedge clk) disable iff (rst) xing_start |=> xing_bank[$past(
+      seq[3:0]
+  )] == $past(
+      live_bank
+  ) && xing_epoch[$past(
+      seq[3:0]
+  )*`MSF_EPOCH_W+:`MSF_EPOCH_W] == $past(
+      epoch
+  ));
+
+  // Orbit length stays at or above its minimum
+  a_orbit_min :
+  assert property (@(posedge clk) disable iff (rst) orbit_length >= `MSF_ORBIT_MIN);
+
+endmodule
+
+bind msf_config msf_config_checker #(
+    .NUM_LAYERS(NUM_LAYERS)
+) u_config_checker (
+    .clk(clk),
+    .rst(rst),
+    .init_busy(init_busy),
+    .xing_start(xing_start),
+    .seq(seq),
+    .reg_wr_valid(reg_wr_valid),
+    .reg_rd_valid(reg_rd_valid),
+    .reg_rd_done(reg_rd_done),
+    .coef_rd_valid(coef_rd_valid),
+    .coef_rd_bank(coef_rd_bank),
+    .coef_rd_mask(coef_rd_mask),
+    .ram_rd_en(ram_rd_en),
+    .ram_rd_addr(ram_rd_addr),
+    .ram_wr_en(ram_wr_en),
+    .init_write(init_write),
+    .init_done(init_done_reg),
+    .coef_commit(coef_commit),
+    .live_bank(live_bank_reg),
+    .epoch(epoch_reg),
+    .xing_bank(xing_bank),
+    .xing_epoch(xing_epoch),
+    .orbit_length(orbit_length)
+);

@@ -1,0 +1,366 @@
+// Uplink framer
+
+`include "msf_defs.vh"
+
+module msf_framer #(
+    parameter NUM_LAYERS = 8,
+    parameter NUM_STRIPS = 512,
+    parameter NUM_PORTS = 4,
+    parameter NUM_SLOPES = 64,
+    parameter NUM_BINS = 128,
+    parameter NUM_SEGMENTS = 4,
+    parameter LINK_W = 32,
+    parameter STRIP_W = $clog2(NUM_STRIPS),
+    parameter CENT_W = STRIP_W + 3,
+    parameter SLOPE_W = $clog2(NUM_SLOPES),
+    parameter BIN_W = $clog2(NUM_BINS),
+    parameter FIT_INT_W = CENT_W + 2,
+    parameter CHI2_W = (LINK_W == 32) ? 8 : 7,
+    parameter SEG_W = SLOPE_W + BIN_W + NUM_LAYERS + `MSF_QUAL_W + CHI2_W + `MSF_FIT_SLOPE_W + FIT_INT_W,
+    parameter STATUS_W = (LINK_W == 32) ? 16 : 4
+) (
+    input                                   clk,
+    input                                   rst,
+    input  [              `MSF_PHASE_W-1:0] phase,
+    input                                   xing_start,
+    input  [                `MSF_SEQ_W-1:0] seq,
+    input  [               `MSF_BCID_W-1:0] bcid,
+    input                                   init_busy,
+    input  [`MSF_HB_BANKS*`MSF_EPOCH_W-1:0] xing_epoch,
+    input  [             `MSF_HB_BANKS-1:0] xing_epoch_first,
+    input                                   s_fit_valid,
+    input  [                `MSF_SEQ_W-1:0] s_fit_seq,
+    input  [          `MSF_SEG_COUNT_W-1:0] s_fit_count,
+    input  [        NUM_SEGMENTS*SEG_W-1:0] s_fit_segments,
+    input  [                 NUM_PORTS-1:0] late_valid,
+    input  [      NUM_PORTS*`MSF_SEQ_W-1:0] late_seq,
+    input                                   queue_drop_valid,
+    input  [                `MSF_SEQ_W-1:0] queue_drop_seq,
+    input                                   hb_ovf_valid,
+    input  [                `MSF_SEQ_W-1:0] hb_ovf_seq,
+    input                                   cand_ovf_valid,
+    input  [                `MSF_SEQ_W-1:0] cand_ovf_seq,
+    input                                   clu_valid,
+    input  [                `MSF_SEQ_W-1:0] clu_seq,
+    input                                   table_err_valid,
+    input  [                `MSF_SEQ_W-1:0] table_err_seq,
+    input                                   cal_valid,
+    input  [                `MSF_SEQ_W-1:0] cal_seq,
+    output [                    LINK_W-1:0] m_link_data
+);
+
+  localparam SEQ_W = `MSF_SEQ_W;
+  localparam BCID_W = `MSF_BCID_W;
+  localparam EPOCH_W = `MSF_EPOCH_W;
+  localparam PHASE_W = `MSF_PHASE_W;
+  localparam COUNT_W = `MSF_SEG_COUNT_W;
+  localparam FLAGS_W = `MSF_FLAGS_W;
+  localparam CRC_W = 16;
+
+  // Crossing table and fit buffer sizes
+  localparam XING_SLOTS = 16;
+  localparam XING_INDEX_W = 4;
+  localparam FIT_SLOTS = 4;
+  localparam FIT_INDEX_W = 2;
+
+  // Flags recorded from events, below the EPOCH flag
+  localparam EVENT_FLAGS_W = `MSF_FLAG_EPOCH;
+
+  // Frame geometry
+  localparam LAST_WORD = `MSF_FRAME_WORDS - 1;
+  localparam BLOCK_W = NUM_SEGMENTS * SEG_W;
+  localparam FRAME_W = `MSF_FRAME_WORDS * LINK_W - CRC_W;
+  localparam [PHASE_W-1:0] LAST_PHASE = `MSF_LAST_PHASE;
+  localparam [PHASE_W-1:0] BUILD_PHASE = `MSF_LAST_PHASE - 1;
+  localparam [SEQ_W-1:0] BUILD_DELAY = `MSF_FRAME_DELAY - 1;
+  localparam [SEQ_W-1:0] EVENT_WINDOW = `MSF_FRAME_DELAY - 1;
+  localparam [XING_INDEX_W-1:0] ALIGN_XINGS = `MSF_FRAME_DELAY;
+
+  // Accept an event only for a crossing whose frame is still to be built
+  function in_window;
+    input [SEQ_W-1:0] current;
+    input [SEQ_W-1:0] event_seq;
+    reg [SEQ_W-1:0] age;
+    begin
+      age = current - event_seq;
+      in_window = (age <= EVENT_WINDOW);
+    end
+  endfunction
+
+  // Crossing table
+  reg  [                  BCID_W-1:0] xing_bcid_mem    [0:XING_SLOTS-1];
+  reg  [XING_SLOTS*EVENT_FLAGS_W-1:0] xing_flags_reg;
+  reg  [XING_SLOTS*EVENT_FLAGS_W-1:0] xing_flags_next;
+  reg  [     XING_SLOTS*STATUS_W-1:0] xing_status_reg;
+  reg  [     XING_SLOTS*STATUS_W-1:0] xing_status_next;
+
+  // Fit buffer
+  reg  [               FIT_SLOTS-1:0] fit_valid_reg;
+  reg  [               FIT_SLOTS-1:0] fit_valid_next;
+  reg  [                   SEQ_W-1:0] fit_seq_mem      [ 0:FIT_SLOTS-1];
+  reg  [                 COUNT_W-1:0] fit_count_mem    [ 0:FIT_SLOTS-1];
+  reg  [                 BLOCK_W-1:0] fit_segments_mem [ 0:FIT_SLOTS-1];
+
+  // Frame assembly and link
+  reg  [                 FRAME_W-1:0] frame_reg;
+  reg  [                 FRAME_W-1:0] frame_next;
+  reg  [                   CRC_W-1:0] crc_reg;
+  wire [                   CRC_W-1:0] crc_value;
+  reg                                 slot_align_reg;
+  reg                                 slot_align_next;
+  reg  [            XING_INDEX_W-1:0] align_count_reg;
+  reg  [            XING_INDEX_W-1:0] align_count_next;
+  reg  [                  LINK_W-1:0] link_reg;
+  reg  [                  LINK_W-1:0] link_next;
+
+  // Decode an event to its crossing slot
+  function [XING_SLOTS-1:0] slot_decode;
+    input valid;
+    input [SEQ_W-1:0] current;
+    input [SEQ_W-1:0] event_seq;
+    begin
+      slot_decode = {XING_SLOTS{1'b0}};
+      if (valid && in_window(current, event_seq)) begin
+        slot_decode[event_seq[XING_INDEX_W-1:0]] = 1'b1;
+      end
+    end
+  endfunction
+
+  reg [XING_SLOTS-1:0] late_hit;
+  wire [XING_SLOTS-1:0] queue_hit = slot_decode(queue_drop_valid, seq, queue_drop_seq);
+  wire [XING_SLOTS-1:0] hitbuf_hit = slot_decode(hb_ovf_valid, seq, hb_ovf_seq);
+  wire [XING_SLOTS-1:0] cand_hit = slot_decode(cand_ovf_valid, seq, cand_ovf_seq);
+  wire [XING_SLOTS-1:0] table_hit = slot_decode(table_err_valid, seq, table_err_seq);
+  wire [XING_SLOTS-1:0] cal_hit = slot_decode(cal_valid, seq, cal_seq);
+  wire [XING_SLOTS-1:0] cluster_hit = slot_decode(clu_valid, seq, clu_seq);
+  wire [XING_SLOTS-1:0] start_hit = slot_decode(xing_start, seq, seq);
+  reg [EVENT_FLAGS_W-1:0] event_set[0:XING_SLOTS-1];
+  integer slot;
+  integer port;
+
+  always @(*) begin
+    late_hit = {XING_SLOTS{1'b0}};
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin
+      late_hit = late_hit | slot_decode(late_valid[port], seq, late_seq[port*SEQ_W+:SEQ_W]);
+    end
+  end
+
+  // Gather the flags set in this cycle
+  always @(*) begin
+    for (slot = 0; slot < XING_SLOTS; slot = slot + 1) begin
+      event_set[slot] = {EVENT_FLAGS_W{1'b0}};
+      event_set[slot][`MSF_FLAG_LATE] = late_hit[slot];
+      event_set[slot][`MSF_FLAG_QUEUE] = queue_hit[slot];
+      event_set[slot][`MSF_FLAG_HITBUF] = hitbuf_hit[slot];
+      event_set[slot][`MSF_FLAG_CANDIDATES] = cand_hit[slot];
+      event_set[slot][`MSF_FLAG_TABLE] = table_hit[slot];
+      event_set[slot][`MSF_FLAG_CAL] = cal_hit[slot];
+    end
+  end
+
+  // Count clusters with saturation
+  wire [STATUS_W-1:0] status_old = xing_status_reg[clu_seq[XING_INDEX_W-1:0]*STATUS_W+:STATUS_W];
+  wire [STATUS_W-1:0] status_inc = (&status_old) ? status_old : status_old + 1'b1;
+  wire [STATUS_W-1:0] status_one = {{(STATUS_W - 1) {1'b0}}, 1'b1};
+
+  // Clear a slot when its crossing starts and merge the events
+  always @(*) begin
+    xing_flags_next  = xing_flags_reg;
+    xing_status_next = xing_status_reg;
+    for (slot = 0; slot < XING_SLOTS; slot = slot + 1) begin
+      if (start_hit[slot]) begin
+        xing_flags_next[slot*EVENT_FLAGS_W+:EVENT_FLAGS_W] = event_set[slot];
+        xing_status_next[slot*STATUS_W+:STATUS_W] = cluster_hit[slot] ? status_one : {STATUS_W{1'b0}};
+      end else begin
+        xing_flags_next[slot*EVENT_FLAGS_W+:EVENT_FLAGS_W] =
+            xing_flags_reg[slot*EVENT_FLAGS_W+:EVENT_FLAGS_W] | event_set[slot];
+        if (cluster_hit[slot]) begin
+          xing_status_next[slot*STATUS_W+:STATUS_W] = status_inc;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    xing_flags_reg  <= xing_flags_next;
+    xing_status_reg <= xing_status_next;
+  end
+
+  // Record the crossing ID
+  always @(posedge clk) begin
+    if (xing_start) begin
+      xing_bcid_mem[seq[XING_INDEX_W-1:0]] <= bcid;
+    end
+  end
+
+  // Select the crossing whose frame is built in this phase
+  wire [       SEQ_W-1:0] build_seq = seq - BUILD_DELAY;
+  wire [XING_INDEX_W-1:0] build_slot = build_seq[XING_INDEX_W-1:0];
+  wire [ FIT_INDEX_W-1:0] build_fit = build_seq[FIT_INDEX_W-1:0];
+  wire                    build_now = (phase == BUILD_PHASE);
+
+  // Store fit results, and free an entry once its frame is built
+  always @(*) begin
+    fit_valid_next = fit_valid_reg;
+    if (build_now) begin
+      fit_valid_next[build_fit] = 1'b0;
+    end
+    if (s_fit_valid) begin
+      fit_valid_next[s_fit_seq[FIT_INDEX_W-1:0]] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fit_valid_reg <= {FIT_SLOTS{1'b0}};
+    end else begin
+      fit_valid_reg <= fit_valid_next;
+    end
+  end
+
+  // Reorder segments so that segment 0 leads the block
+  reg [BLOCK_W-1:0] fit_block;
+  integer segment;
+
+  always @(*) begin
+    for (segment = 0; segment < NUM_SEGMENTS; segment = segment + 1) begin
+      if (segment < s_fit_count) begin
+        fit_block[(NUM_SEGMENTS-1-segment)*SEG_W+:SEG_W] = s_fit_segments[segment*SEG_W+:SEG_W];
+      end else begin
+        fit_block[(NUM_SEGMENTS-1-segment)*SEG_W+:SEG_W] = {SEG_W{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_fit_valid) begin
+      fit_seq_mem[s_fit_seq[FIT_INDEX_W-1:0]] <= s_fit_seq;
+      fit_count_mem[s_fit_seq[FIT_INDEX_W-1:0]] <= s_fit_count;
+      fit_segments_mem[s_fit_seq[FIT_INDEX_W-1:0]] <= fit_block;
+    end
+  end
+
+  // Gather the fields of the frame
+  wire fit_found = fit_valid_reg[build_fit] && (fit_seq_mem[build_fit] == build_seq);
+  wire [COUNT_W-1:0] frame_count = fit_found ? fit_count_mem[build_fit] : {COUNT_W{1'b0}};
+  wire [BLOCK_W-1:0] frame_block = fit_found ? fit_segments_mem[build_fit] : {BLOCK_W{1'b0}};
+  wire [FLAGS_W-1:0] frame_flags = {
+    1'b0, xing_epoch_first[build_slot], xing_flags_reg[build_slot*EVENT_FLAGS_W+:EVENT_FLAGS_W]
+  };
+  wire [EPOCH_W-1:0] frame_epoch = xing_epoch[build_slot*EPOCH_W+:EPOCH_W];
+  wire [BCID_W-1:0] frame_bcid = xing_bcid_mem[build_slot];
+  wire [STATUS_W-1:0] frame_status = xing_status_reg[build_slot*STATUS_W+:STATUS_W];
+  wire frame_idle = (frame_count == {COUNT_W{1'b0}}) && (frame_flags == {FLAGS_W{1'b0}});
+
+  // Lay out the frame for the build
+  wire [FRAME_W-1:0] frame_fields;
+  wire [LINK_W-1:0] align_word;
+  wire [LINK_W-1:0] align_first;
+  reg [PHASE_W-1:0] word_index;
+
+  generate
+    if (LINK_W == 32) begin : g_large
+      assign frame_fields = {
+        1'b1,
+        frame_idle,
+        frame_bcid,
+        frame_epoch,
+        frame_count,
+        frame_flags,
+        3'b000,
+        frame_block,
+        frame_status
+      };
+      assign align_word = {`MSF_ALIGN_L_HI, word_index, `MSF_ALIGN_L_LO};
+      assign align_first = {`MSF_ALIGN_L_HI, {PHASE_W{1'b0}}, `MSF_ALIGN_L_LO};
+    end else begin : g_small
+      assign frame_fields = {
+        1'b1,
+        frame_idle,
+        frame_bcid,
+        frame_count[1:0],
+        frame_epoch,
+        frame_flags,
+        frame_status,
+        frame_block
+      };
+      assign align_word = {`MSF_ALIGN_S_HI, word_index, `MSF_ALIGN_S_LO};
+      assign align_first = {`MSF_ALIGN_S_HI, {PHASE_W{1'b0}}, `MSF_ALIGN_S_LO};
+    end
+  endgenerate
+
+  // Build the next frame in the second-last phase
+  always @(*) begin
+    frame_next = frame_reg;
+    slot_align_next = slot_align_reg;
+    if (build_now) begin
+      frame_next = frame_fields;
+      slot_align_next = init_busy || (align_count_reg != {XING_INDEX_W{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    frame_reg <= frame_next;
+  end
+
+  // Register the CRC in the last phase
+  msf_crc16 #(
+      .DATA_W(FRAME_W)
+  ) u_crc (
+      .data(frame_reg),
+      .crc (crc_value)
+  );
+
+  always @(posedge clk) begin
+    if (phase == LAST_PHASE) begin
+      crc_reg <= crc_value;
+    end
+  end
+
+  // Count the alignment frames after initialization
+  always @(*) begin
+    align_count_next = align_count_reg;
+    if (xing_start && !init_busy && align_count_reg != {XING_INDEX_W{1'b0}}) begin
+      align_count_next = align_count_reg - 1'b1;
+    end
+  end
+
+  // Pick the word of the next cycle
+  wire [`MSF_FRAME_WORDS*LINK_W-1:0] frame_words = {frame_reg, crc_reg};
+  wire [`MSF_FRAME_WORDS*LINK_W-1:0] words_by_index;
+
+  genvar word;
+  generate
+    for (word = 0; word <= LAST_WORD; word = word + 1) begin : g_word
+      assign words_by_index[word*LINK_W+:LINK_W] = frame_words[(LAST_WORD-word)*LINK_W+:LINK_W];
+    end
+  endgenerate
+
+  always @(*) begin
+    if (phase == LAST_PHASE) begin
+      word_index = {PHASE_W{1'b0}};
+    end else begin
+      word_index = phase + 1'b1;
+    end
+    if (slot_align_reg) begin
+      link_next = align_word;
+    end else begin
+      link_next = words_by_index[word_index*LINK_W+:LINK_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      slot_align_reg <= 1'b1;
+      align_count_reg <= ALIGN_XINGS;
+      link_reg <= align_first;
+    end else begin
+      slot_align_reg <= slot_align_next;
+      align_count_reg <= align_count_next;
+      link_reg <= link_next;
+    end
+  end
+
+  assign m_link_data = link_reg;
+
+endmodule
