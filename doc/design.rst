@@ -55,7 +55,10 @@ banked register such as ``threshold`` holds bank b at ``[b*4 +: 4]``.
 
 Sequence numbers are 8 bits and wrap. Wherever two sequence numbers are
 compared, the comparison is by the sign of their 8-bit difference, which is
-exact because no two crossings in flight are more than 127 apart.
+exact because no two crossings in flight are more than 127 apart. Note that
+``first_live`` is not in flight and must never be compared this way: a unit
+that needs to know whether a recent crossing is live reads the live bit of its
+history entry.
 
 Each crossing's configuration bank, epoch and epoch-start flag are kept by
 ``msf_config`` in a 16-entry table indexed by ``seq[3:0]``, written in phase 0
@@ -105,7 +108,8 @@ Signal             Dir  W     Meaning
 ``init_busy``      out  1     high in crossings 0 to 63 after reset
 ``first_live``     out  8     first crossing whose hits count (64 after reset)
 ``history``        out  128   entry i (``[16*i +: 16]``) is crossing seq - i:
-                              ``{valid, bcr_count[2:0], bcid[11:0]}``
+                              ``{live, bcr_count[2:0], bcid[11:0]}``, live
+                              set for crossings from ``first_live`` on
 =================  ===  ====  ====================================================
 
 msf_config
@@ -167,7 +171,8 @@ these arrays after initialization has ended:
 * ``z_pos_reg``, ``threshold_reg``, ``cluster_width_reg``,
   ``road_width_reg``, ``min_layers_reg``, ``qual_layers_reg``,
   ``qual_chi2_reg``: the flat buses above;
-* ``u_coef_ram.mem``: 120-bit words ``{CC, CB, CA}``, word ``b*2^L + m``.
+* ``u_coef_ram.mem``: 120-bit words ``{CC, CB, CA}``, word ``b*2^L + m``;
+* ``orbit_length_reg``, ``bcr_value_reg``: the global registers.
 
 msf_intake_port
 ~~~~~~~~~~~~~~~

@@ -74,15 +74,16 @@ this document. The first cycle in which ``rst`` is low is phase 0 of crossing
 
 Crossings 0 to 63 are the initialization. During initialization the block
 clears its accumulator and writes every table word of both configuration banks
-to zero. ``s_hit_ready`` stays low, the I2C target does not acknowledge and
-fast commands are ignored while ``rst`` is high and until initialization ends.
+to zero. From the first cycle after ``rst`` is sampled high until
+initialization ends, ``s_hit_ready`` stays low, the I2C target does not
+acknowledge and fast commands are ignored.
 Crossing 64 is the first live crossing: hits can be accepted from its phase 0
 (cycle 576 after reset).
 
 The link sends alignment frames from reset onwards. The frame slots of
 crossings 0 to 77 carry alignment frames, and the slot sent during crossing
-78 carries the frame of crossing 64. While ``rst`` is high the link word is
-alignment word 0.
+78 carries the frame of crossing 64. From the first cycle after ``rst`` is
+sampled high until reset ends, the link word is alignment word 0.
 
 Every reset is a reset of the whole block, because the block has one clock
 domain. A reset in mid-traffic discards every crossing in flight and restarts
@@ -97,7 +98,9 @@ The block keeps three crossing counters:
 * the crossing sequence number, free running, 8 bits, 0 for crossing 0 after
   reset;
 * the crossing ID (BCID), 12 bits. It is 0 in crossing 0 and then counts
-  crossings, wrapping from ``ORBIT_LENGTH - 1`` to 0.
+  crossings. The crossing after one whose BCID is ``ORBIT_LENGTH - 1`` or
+  higher gets BCID 0, so a shorter orbit length written in mid-orbit takes
+  effect at once.
 
 The crossing-reset count (BCR count) is a 3-bit counter, 0 after reset, that
 increments in every crossing in which a crossing-reset command acts. A crossing
@@ -144,8 +147,9 @@ reset carry no pair.
   ``LATE_HITS`` counts it and the LATE flag of crossing c - 7 is set.
 * No match (a pair that none of the last eight crossings carried, including a
   future one): the hit is dropped and ``OUT_OF_WINDOW_HITS`` counts it.
-* A hit that belongs to a crossing before the first live crossing (crossing
-  64 after reset) is dropped and counted as out of window.
+* A hit whose matched crossing precedes the first live crossing (crossing 64
+  after reset) is dropped and counted as out of window, whatever its lateness.
+  It sets no flag.
 
 Strip mask
 ~~~~~~~~~~
@@ -218,7 +222,8 @@ candidates by, in turn:
 #. lower slope bin;
 #. lower intercept bin.
 
-This is a strict order. For each slope bin, the two highest-ranked candidates
+Only a cell that received at least one vote can be a candidate, whatever
+the threshold. This is a strict order. For each slope bin, the two highest-ranked candidates
 of the crossing (after all votes of the crossing) are kept. A kept candidate is
 a ghost when another kept candidate whose slope bin and intercept bin each
 differ from its own by at most one ranks above it. Ghosts are removed. The
@@ -270,7 +275,8 @@ layer l let ``v[l] = x[l] - (32 * b + 16)`` and let ``z[l]`` be the signed
 
 ``satN`` clamps to the range of a signed N-bit value. With coefficients
 computed as below, slope and intercept lie within 1 LSB of a double-precision
-least-squares fit of ``x[l]`` against ``z[l]`` over the chosen hits.
+least-squares fit of ``x[l]`` against ``z[l]`` over the chosen hits, except
+where a value saturates or the mask has fewer than two distinct z positions.
 
 Software computes the coefficients of each mask from the ``Z_POS`` registers of
 the same bank. With ``N`` the number of layers in the mask, ``Sz`` and ``Szz``
@@ -360,8 +366,10 @@ Bit    Name        Set when
 7      —           always 0
 =====  ==========  ================================================================
 
-The status is the number of clusters of the crossing that voted, saturating at
-the field's maximum (65,535 large, 15 small). A frame is idle when it has no
+The status is the number of clusters of the crossing that reached the voter,
+including clusters that fall in no intercept bin of any slope, saturating at
+the field's maximum (65,535 large, 15 small). The EPOCH flag is never set for
+crossing 64 after reset, which starts epoch 0. A frame is idle when it has no
 segment and no flag set. An idle frame keeps the same layout, with the idle bit
 set, a segment count of zero and zero segment words.
 
@@ -397,8 +405,11 @@ Register access
 
 Registers are addressed bytewise with 16-bit addresses. Fields wider than a
 byte are little-endian and unused bits read as zero. Reading the lowest byte of
-a multi-byte register captures the whole register, and its other bytes return
-the captured value.
+a multi-byte register or ``COEF`` entry captures the whole register or entry,
+and reading its other bytes returns the captured value until the next capture.
+Writing the lower bytes of a multi-byte global register stages them, and the
+write of its highest byte commits the whole register, so a refusal judges the
+complete value. Only one register access is in progress at a time.
 
 ====================  ==========================================================
 Address range         Content

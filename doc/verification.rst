@@ -39,9 +39,11 @@ Record                                 Meaning
 ``G <address> <byte>``                 global register byte
 =====================================  ===================================================
 
-Bytes not listed are zero. The testbench deposits bank bytes into the backdoor
-arrays of ``msf_config`` (see the design document) and global bytes into the
-global registers.
+Bank bytes not listed are zero, and global registers not listed keep their
+reset values. The testbench deposits global bytes into the global registers in
+phase 1 of crossing 0, so they act on every crossing from crossing 1. It
+deposits bank bytes into the backdoor arrays of ``msf_config`` (see the design
+document) in crossing 64, after initialization and before the first hit.
 
 Run log
 -------
@@ -54,12 +56,14 @@ hexadecimal.
 Record                                                     Written when
 =========================================================  ===================================================
 ``R``                                                      reset ends; crossing numbering restarts
-``H <xing> <port> <layer> <strip> <bcid> <bcr>``           a hit is transferred in crossing xing
+``H <xing> <port> <layer> <strip> <bcid> <bcr>``           a hit is transferred in crossing xing (layer is
+                                                           the chamber layer)
 ``F <xing> <w0> ... <w8>``                                 the nine words sent in crossing xing
-``T <xing> <intercept> <slope> <mask>``                    truth of a generated track (decimal floats, 1/8
+``T <xing> <intercept> <slope> <mask>``                    truth of a track of crossing xing (decimal floats, 1/8
                                                            strips and 1/8 strips per z unit; mask of layers
                                                            hit, hexadecimal)
-``N <index> <value>``                                      a counter value at the end of the run
+``N <index> <value>``                                      a counter value at the end of the run (index in
+                                                           hexadecimal)
 ``C <option>``                                             a check option of the test: ``noframes``
                                                            (overflow tests), ``efficiency``, ``fit``
 =========================================================  ===================================================

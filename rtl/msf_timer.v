@@ -27,7 +27,6 @@ module msf_timer (
   localparam [PHASE_W-1:0] LAST_PHASE = `MSF_LAST_PHASE;
   localparam [SEQ_W-1:0] LAST_INIT_SEQ = `MSF_INIT_XINGS - 1;
   localparam [SEQ_W-1:0] FIRST_LIVE_RESET = `MSF_INIT_XINGS;
-  localparam [ENTRY_W-1:0] FIRST_ENTRY = {1'b1, {(ENTRY_W - 1) {1'b0}}};
 
   reg  [PHASE_W-1:0] phase_reg;
   reg  [PHASE_W-1:0] phase_next;
@@ -83,8 +82,10 @@ module msf_timer (
         init_busy_next = 1'b0;
       end
 
-      // Push the new crossing into the history
-      history_next = {history_reg[HIST_W-ENTRY_W-1:0], 1'b1, bcr_count_next, bcid_next};
+      // Push the new crossing, marked valid only once it is live
+      history_next = {
+        history_reg[HIST_W-ENTRY_W-1:0], !init_busy_next, bcr_count_next, bcid_next
+      };
     end
   end
 
@@ -97,7 +98,7 @@ module msf_timer (
       bcr_count_reg <= {BCR_W{1'b0}};
       init_busy_reg <= 1'b1;
       first_live_reg <= FIRST_LIVE_RESET;
-      history_reg <= {{(HIST_W - ENTRY_W) {1'b0}}, FIRST_ENTRY};
+      history_reg <= {HIST_W{1'b0}};
     end else begin
       phase_reg <= phase_next;
       xing_start_reg <= xing_start_next;

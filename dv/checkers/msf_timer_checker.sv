@@ -92,10 +92,10 @@ module msf_timer_checker (
       bcr_count
   ));
 
-  // History holds the current crossing and shifts
+  // History holds the current crossing, live after initialization, and shifts
   a_history_head :
   assert property (@(posedge clk) disable iff (rst)
-    history[ENTRY_W-1:0] == {1'b1, bcr_count, bcid});
+    history[ENTRY_W-1:0] == {!init_busy, bcr_count, bcid});
 
   a_history_shift :
   assert property (@(posedge clk) disable iff (rst)

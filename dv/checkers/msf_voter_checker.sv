@@ -1,0 +1,167 @@
+// Voter checker
+
+module msf_voter_checker #(
+    parameter NUM_SLOPES = 64,
+    parameter NUM_BINS = 128,
+    parameter BIN_W = 7
+) (
+    input                  clk,
+    input                  rst,
+    input                  init_busy,
+    input                  s_clu_valid,
+    input [           7:0] s_clu_seq,
+    input                  s_close_valid,
+    input [           7:0] s_close_seq,
+    input                  vote_stall,
+    input [NUM_SLOPES-1:0] m_offer_valid,
+    input [           7:0] m_offer_seq,
+    input                  m_close_valid,
+    input [           7:0] m_close_seq,
+    input [           6:0] credit,
+    input [           7:0] closed_through,
+    input                  op_sweep,
+    input                  op_init,
+    input [     BIN_W-1:0] visit_addr
+);
+
+  // Offers and closes leave four cycles after the merge output register
+  localparam LATENCY = 4;
+  localparam CREDIT_MAX = 64;
+  localparam VISIT_LIMIT = 1024;
+  localparam AGE_W = 11;
+
+  reg     [LATENCY:1] clu_pipe_valid;
+  reg     [      7:0] clu_pipe_seq                              [   1:LATENCY];
+  reg     [LATENCY:1] close_pipe_valid;
+  reg     [      7:0] close_pipe_seq                            [   1:LATENCY];
+  reg     [AGE_W-1:0] visit_age                                 [0:NUM_BINS-1];
+  reg     [AGE_W-1:0] oldest_age;
+  integer             stage;
+  integer             word;
+
+  wire    [      7:0] clu_step = s_clu_seq - closed_through;
+  wire    [      7:0] close_step = s_close_seq - closed_through;
+
+  // Follow clusters and closes through the pipeline
+  always @(posedge clk) begin
+    if (rst) begin
+      clu_pipe_valid   <= '0;
+      close_pipe_valid <= '0;
+    end else begin
+      clu_pipe_valid   <= {clu_pipe_valid[LATENCY-1:1], s_clu_valid && !init_busy};
+      close_pipe_valid <= {close_pipe_valid[LATENCY-1:1], s_close_valid && !init_busy};
+    end
+    clu_pipe_seq[1]   <= s_clu_seq;
+    close_pipe_seq[1] <= s_close_seq;
+    for (stage = 2; stage <= LATENCY; stage = stage + 1) begin
+      clu_pipe_seq[stage]   <= clu_pipe_seq[stage-1];
+      close_pipe_seq[stage] <= close_pipe_seq[stage-1];
+    end
+  end
+
+  // Age every word since its last sweep or initialization visit
+  always @(posedge clk) begin
+    for (word = 0; word < NUM_BINS; word = word + 1) begin
+      if (rst || ((op_sweep || op_init) && (visit_addr == word[BIN_W-1:0]))) begin
+        visit_age[word] <= '0;
+      end else if (visit_age[word] != {AGE_W{1'b1}}) begin
+        visit_age[word] <= visit_age[word] + 1'b1;
+      end
+    end
+  end
+
+  always @* begin
+    oldest_age = '0;
+    for (word = 0; word < NUM_BINS; word = word + 1) begin
+      if (visit_age[word] > oldest_age) begin
+        oldest_age = visit_age[word];
+      end
+    end
+  end
+
+  // Sweep visit gap
+  assert property (@(posedge clk) disable iff (rst) oldest_age < VISIT_LIMIT)
+  else $error("voter: a word was not swept for %0d cycles", oldest_age);
+
+  // Sweep credit
+  assert property (@(posedge clk) disable iff (rst) credit <= CREDIT_MAX)
+  else $error("voter: sweep credit %0d above the limit", credit);
+
+  // The sweep takes a vote cycle only at the hard limit
+  assert property (@(posedge clk) disable iff (rst) vote_stall |-> credit == CREDIT_MAX)
+  else $error("voter: stall at credit %0d", credit);
+
+  assert property (@(posedge clk) disable iff (rst) op_sweep |-> !s_clu_valid)
+  else $error("voter: sweep in a cluster cycle");
+
+  assert property (@(posedge clk) disable iff (rst) vote_stall && !init_busy |=> op_sweep)
+  else $error("voter: stalled cycle not swept");
+
+  // The merge honours the stall
+  assert property (@(posedge clk) disable iff (rst) vote_stall |=> !s_clu_valid)
+  else $error("voter: cluster in a stalled cycle");
+
+  // No traffic during initialization
+  assert property (@(posedge clk) disable iff (rst) init_busy |-> !s_clu_valid && !s_close_valid)
+  else $error("voter: traffic during initialization");
+
+  // Clusters belong to the next two crossings to close
+  assert property (@(posedge clk) disable iff (rst || init_busy)
+      s_clu_valid |-> (clu_step == 8'd1) || (clu_step == 8'd2))
+  else $error("voter: cluster of %0d with closed-through %0d", s_clu_seq, closed_through);
+
+  // Closes arrive in order
+  assert property (@(posedge clk) disable iff (rst || init_busy)
+      s_close_valid |-> close_step == 8'd1)
+  else $error("voter: close of %0d after %0d", s_close_seq, closed_through);
+
+  assert property (@(posedge clk) disable iff (rst)
+      s_clu_valid && s_close_valid |-> s_clu_seq != s_close_seq)
+  else $error("voter: cluster of %0d with its own close", s_clu_seq);
+
+  // Offers and closes at the fixed latency
+  assert property (@(posedge clk) disable iff (rst) m_close_valid == close_pipe_valid[LATENCY])
+  else $error("voter: close out of step");
+
+  assert property (@(posedge clk) disable iff (rst)
+      m_close_valid |-> m_close_seq == close_pipe_seq[LATENCY])
+  else $error("voter: close of %0d for %0d", m_close_seq, close_pipe_seq[LATENCY]);
+
+  assert property (@(posedge clk) disable iff (rst)
+      (|m_offer_valid) |-> clu_pipe_valid[LATENCY] && (m_offer_seq == clu_pipe_seq[LATENCY]))
+  else $error("voter: offer of %0d without its cluster", m_offer_seq);
+
+  // Every offer of a crossing leaves before its close
+  assert property (@(posedge clk) disable iff (rst)
+      (|m_offer_valid) && m_close_valid |-> m_offer_seq != m_close_seq)
+  else $error("voter: offer of %0d with its close", m_offer_seq);
+
+  // Coverage
+  cover property (@(posedge clk) disable iff (rst) vote_stall);
+  cover property (@(posedge clk) disable iff (rst) (|m_offer_valid) && m_close_valid);
+
+endmodule
+
+bind msf_voter msf_voter_checker #(
+    .NUM_SLOPES(NUM_SLOPES),
+    .NUM_BINS(NUM_BINS),
+    .BIN_W(BIN_W)
+) u_voter_checker (
+    .clk(clk),
+    .rst(rst),
+    .init_busy(init_busy),
+    .s_clu_valid(s_clu_valid),
+    .s_clu_seq(s_clu_seq),
+    .s_close_valid(s_close_valid),
+    .s_close_seq(s_close_seq),
+    .vote_stall(vote_stall),
+    .m_offer_valid(m_offer_valid),
+    .m_offer_seq(m_offer_seq),
+    .m_close_valid(m_close_valid),
+    .m_close_seq(m_close_seq),
+    .credit(credit_reg),
+    .closed_through(closed_through_reg),
+    .op_sweep(op_sweep),
+    .op_init(op_init),
+    .visit_addr(visit_addr_reg)
+);

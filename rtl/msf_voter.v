@@ -1,0 +1,251 @@
+// Hough voter
+
+`include "msf_defs.vh"
+
+module msf_voter #(
+    parameter NUM_LAYERS = 8,
+    parameter NUM_STRIPS = 512,
+    parameter NUM_SLOPES = 64,
+    parameter NUM_BINS = 128,
+    parameter LAYER_W = $clog2(NUM_LAYERS),
+    parameter STRIP_W = $clog2(NUM_STRIPS),
+    parameter CENT_W = STRIP_W + 3,
+    parameter BIN_W = $clog2(NUM_BINS),
+    parameter OFFSET_W = CENT_W + 1
+) (
+    input clk,
+    input rst,
+    input init_busy,
+    input [`MSF_SEQ_W-1:0] first_live,
+    input s_clu_valid,
+    input [`MSF_SEQ_W-1:0] s_clu_seq,
+    input s_clu_bank,
+    input [LAYER_W-1:0] s_clu_layer,
+    input [CENT_W-1:0] s_clu_centroid,
+    input s_close_valid,
+    input [`MSF_SEQ_W-1:0] s_close_seq,
+    output vote_stall,
+    input [2*NUM_LAYERS*NUM_SLOPES*OFFSET_W-1:0] offsets,
+    input [2*`MSF_CFG4_W-1:0] threshold,
+    output [NUM_SLOPES-1:0] m_offer_valid,
+    output [`MSF_SEQ_W-1:0] m_offer_seq,
+    output [NUM_SLOPES*BIN_W-1:0] m_offer_bin,
+    output [NUM_SLOPES*NUM_LAYERS-1:0] m_offer_mask,
+    output [NUM_SLOPES*`MSF_VOTE_COUNT_W-1:0] m_offer_count,
+    output m_close_valid,
+    output [`MSF_SEQ_W-1:0] m_close_seq,
+    output pipe_parity_valid,
+    output cell_parity_valid
+);
+
+  localparam SEQ_W = `MSF_SEQ_W;
+  localparam TAG_W = `MSF_TAG_W;
+  localparam BANK_W = `MSF_ACC_BANK_W;
+  localparam NUM_BANKS = `MSF_ACC_BANKS;
+  localparam THRESHOLD_W = `MSF_CFG4_W;
+  localparam COUNT_W = `MSF_VOTE_COUNT_W;
+  localparam LANE_OFFSETS_W = 2 * NUM_LAYERS * OFFSET_W;
+
+  // Sweep credit, one every four cycles up to the hard limit
+  localparam CREDIT_W = 7;
+  localparam [CREDIT_W-1:0] CREDIT_MAX = 7'd64;
+  localparam TICK_W = 2;
+  localparam integer LAST_BIN_INDEX = NUM_BINS - 1;
+  localparam [BIN_W-1:0] LAST_BIN = LAST_BIN_INDEX[BIN_W-1:0];
+  localparam [SEQ_W-1:0] INIT_CLOSED = `MSF_INIT_XINGS - 1;
+
+  // Choose the operation of this cycle
+  wire op_init = init_busy;
+  wire op_vote = !init_busy && s_clu_valid;
+  reg [CREDIT_W-1:0] credit_reg;
+  wire op_sweep = !init_busy && !s_clu_valid && (credit_reg != {CREDIT_W{1'b0}});
+
+  // Step the sweep and initialization address
+  reg [BIN_W-1:0] visit_addr_reg;
+  wire [BIN_W-1:0] visit_addr_next = !(op_init || op_sweep) ? visit_addr_reg :
+      ((visit_addr_reg == LAST_BIN) ? {BIN_W{1'b0}} : visit_addr_reg + {{(BIN_W - 1) {1'b0}}, 1'b1});
+
+  always @(posedge clk) begin
+    if (rst) begin
+      visit_addr_reg <= {BIN_W{1'b0}};
+    end else begin
+      visit_addr_reg <= visit_addr_next;
+    end
+  end
+
+  // Earn and spend sweep credit
+  reg [TICK_W-1:0] tick_reg;
+  reg vote_stall_reg;
+  wire tick_earn = (tick_reg == {TICK_W{1'b1}});
+  wire [CREDIT_W:0] credit_sum = {1'b0, credit_reg} + {{CREDIT_W{1'b0}}, tick_earn} -
+      {{CREDIT_W{1'b0}}, op_sweep};
+  wire [CREDIT_W-1:0] credit_next = init_busy ? {CREDIT_W{1'b0}} :
+      ((credit_sum > {1'b0, CREDIT_MAX}) ? CREDIT_MAX : credit_sum[CREDIT_W-1:0]);
+
+  // Stall once per credit at the limit, because the stalled cycle spends it
+  wire vote_stall_next = !init_busy && (credit_next == CREDIT_MAX) && !vote_stall_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tick_reg <= {TICK_W{1'b0}};
+      credit_reg <= {CREDIT_W{1'b0}};
+      vote_stall_reg <= 1'b0;
+    end else begin
+      tick_reg <= init_busy ? {TICK_W{1'b0}} : tick_reg + {{(TICK_W - 1) {1'b0}}, 1'b1};
+      credit_reg <= credit_next;
+      vote_stall_reg <= vote_stall_next;
+    end
+  end
+
+  // Follow the close stream
+  reg [SEQ_W-1:0] closed_through_reg;
+  wire [SEQ_W-1:0] closed_through_next = init_busy ? first_live - {{(SEQ_W - 1) {1'b0}}, 1'b1} :
+      (s_close_valid ? s_close_seq : closed_through_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      closed_through_reg <= INIT_CLOSED;
+    end else begin
+      closed_through_reg <= closed_through_next;
+    end
+  end
+
+  // Find the two open tags of every bank
+  reg [NUM_BANKS*TAG_W-1:0] open_tag_first_reg;
+  reg [NUM_BANKS*TAG_W-1:0] open_tag_second_reg;
+  reg [NUM_BANKS*TAG_W-1:0] open_tag_first_next;
+  reg [NUM_BANKS*TAG_W-1:0] open_tag_second_next;
+  reg [TAG_W-1:0] open_tag;
+  // Cells carry a 7-bit crossing, so the top bit of the sequence is not needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SEQ_W-1:0] open_from = closed_through_reg + {{(SEQ_W - 1) {1'b0}}, 1'b1};
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer bank;
+
+  // A bank below the first open crossing's bank opens in the next tag
+  always @* begin
+    open_tag = {TAG_W{1'b0}};
+    open_tag_first_next = {NUM_BANKS * TAG_W{1'b0}};
+    open_tag_second_next = {NUM_BANKS * TAG_W{1'b0}};
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      open_tag = open_from[BANK_W+:TAG_W] +
+          {{(TAG_W - 1) {1'b0}}, (bank[BANK_W-1:0] < open_from[BANK_W-1:0])};
+      open_tag_first_next[bank*TAG_W+:TAG_W] = open_tag;
+      open_tag_second_next[bank*TAG_W+:TAG_W] = open_tag + {{(TAG_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      open_tag_first_reg  <= {NUM_BANKS * TAG_W{1'b0}};
+      open_tag_second_reg <= {NUM_BANKS * TAG_W{1'b0}};
+    end else begin
+      open_tag_first_reg  <= open_tag_first_next;
+      open_tag_second_reg <= open_tag_second_next;
+    end
+  end
+
+  // Carry the cluster's crossing, threshold and close beside the lanes
+  reg [SEQ_W-1:0] read_seq_reg;
+  reg [SEQ_W-1:0] modify_seq_reg;
+  reg [SEQ_W-1:0] write_seq_reg;
+  reg [SEQ_W-1:0] offer_seq_reg;
+  reg [THRESHOLD_W-1:0] read_threshold_reg;
+  reg [THRESHOLD_W-1:0] modify_threshold_reg;
+  reg [THRESHOLD_W-1:0] write_threshold_reg;
+  reg [2:0] close_valid_reg;
+  reg [SEQ_W-1:0] read_close_seq_reg;
+  reg [SEQ_W-1:0] modify_close_seq_reg;
+  reg [SEQ_W-1:0] write_close_seq_reg;
+  reg m_close_valid_reg;
+  reg [SEQ_W-1:0] m_close_seq_reg;
+  reg pipe_parity_valid_reg;
+  reg cell_parity_valid_reg;
+  wire [THRESHOLD_W-1:0] cluster_threshold = threshold[s_clu_bank*THRESHOLD_W+:THRESHOLD_W];
+  wire [NUM_SLOPES-1:0] lane_cell_error;
+  wire [NUM_SLOPES-1:0] lane_pipe_error;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      close_valid_reg <= 3'b000;
+      m_close_valid_reg <= 1'b0;
+      pipe_parity_valid_reg <= 1'b0;
+      cell_parity_valid_reg <= 1'b0;
+    end else begin
+      close_valid_reg <= {close_valid_reg[1:0], s_close_valid};
+      m_close_valid_reg <= close_valid_reg[2];
+      pipe_parity_valid_reg <= |lane_pipe_error;
+      cell_parity_valid_reg <= |lane_cell_error;
+    end
+  end
+
+  always @(posedge clk) begin
+    read_seq_reg <= s_clu_seq;
+    modify_seq_reg <= read_seq_reg;
+    write_seq_reg <= modify_seq_reg;
+    offer_seq_reg <= write_seq_reg;
+    read_threshold_reg <= cluster_threshold;
+    modify_threshold_reg <= read_threshold_reg;
+    write_threshold_reg <= modify_threshold_reg;
+    read_close_seq_reg <= s_close_seq;
+    modify_close_seq_reg <= read_close_seq_reg;
+    write_close_seq_reg <= modify_close_seq_reg;
+    m_close_seq_reg <= write_close_seq_reg;
+  end
+
+  // One lane per slope bin
+  genvar slope;
+  genvar entry;
+  generate
+    for (slope = 0; slope < NUM_SLOPES; slope = slope + 1) begin : gen_lane
+      wire [LANE_OFFSETS_W-1:0] lane_offsets;
+
+      // Gather the offsets of this slope, bank at the upper index
+      for (entry = 0; entry < 2 * NUM_LAYERS; entry = entry + 1) begin : gen_offset
+        assign lane_offsets[entry*OFFSET_W+:OFFSET_W] =
+            offsets[(entry*NUM_SLOPES+slope)*OFFSET_W+:OFFSET_W];
+      end
+
+      msf_voter_lane #(
+          .NUM_LAYERS(NUM_LAYERS),
+          .NUM_STRIPS(NUM_STRIPS),
+          .NUM_BINS(NUM_BINS),
+          .LAYER_W(LAYER_W),
+          .STRIP_W(STRIP_W),
+          .CENT_W(CENT_W),
+          .BIN_W(BIN_W),
+          .OFFSET_W(OFFSET_W)
+      ) u_lane (
+          .clk(clk),
+          .rst(rst),
+          .op_vote(op_vote),
+          .op_sweep(op_sweep),
+          .op_init(op_init),
+          .op_cfg_bank(s_clu_bank),
+          .op_layer(s_clu_layer),
+          .op_centroid(s_clu_centroid),
+          .op_acc_bank(s_clu_seq[BANK_W-1:0]),
+          .op_tag(s_clu_seq[BANK_W+:TAG_W]),
+          .op_visit_addr(visit_addr_reg),
+          .lane_offsets(lane_offsets),
+          .open_tag_first(open_tag_first_reg),
+          .open_tag_second(open_tag_second_reg),
+          .write_threshold(write_threshold_reg),
+          .offer_valid(m_offer_valid[slope]),
+          .offer_bin(m_offer_bin[slope*BIN_W+:BIN_W]),
+          .offer_mask(m_offer_mask[slope*NUM_LAYERS+:NUM_LAYERS]),
+          .offer_count(m_offer_count[slope*COUNT_W+:COUNT_W]),
+          .cell_parity_error(lane_cell_error[slope]),
+          .pipe_parity_error(lane_pipe_error[slope])
+      );
+    end
+  endgenerate
+
+  assign vote_stall = vote_stall_reg;
+  assign m_offer_seq = offer_seq_reg;
+  assign m_close_valid = m_close_valid_reg;
+  assign m_close_seq = m_close_seq_reg;
+  assign pipe_parity_valid = pipe_parity_valid_reg;
+  assign cell_parity_valid = cell_parity_valid_reg;
+
+endmodule
