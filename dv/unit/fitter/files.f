@@ -1,0 +1,7 @@
+rtl/msf_fit_arith.v
+rtl/msf_fit_select.v
+rtl/msf_fitter.v
+rtl/msf_hitbuf.v
+dv/checkers/msf_fitter_checker.sv
+dv/checkers/msf_hitbuf_checker.sv
+dv/unit/fitter/tb_fitter.sv

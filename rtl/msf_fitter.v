@@ -1,0 +1,560 @@
+// Segment fitter
+
+`include "msf_defs.vh"
+
+module msf_fitter #(
+    parameter NUM_LAYERS   = 8,
+    parameter NUM_STRIPS   = 512,
+    parameter NUM_SLOPES   = 64,
+    parameter NUM_BINS     = 128,
+    parameter NUM_SEGMENTS = 4,
+    parameter LINK_W       = 32,
+    parameter HB_SLOTS     = 8,
+    parameter LAYER_W      = $clog2(NUM_LAYERS),
+    parameter STRIP_W      = $clog2(NUM_STRIPS),
+    parameter CENT_W       = STRIP_W + 3,
+    parameter SLOPE_W      = $clog2(NUM_SLOPES),
+    parameter BIN_W        = $clog2(NUM_BINS),
+    parameter OFFSET_W     = CENT_W + 1,
+    parameter FIT_INT_W    = CENT_W + 2,
+    parameter CHI2_W       = (LINK_W == 32) ? 8 : 7,
+    parameter SEG_W        = SLOPE_W + BIN_W + NUM_LAYERS + 2 + CHI2_W + 11 + FIT_INT_W
+) (
+    input clk,
+    input rst,
+
+    input [`MSF_PHASE_W-1:0] phase,
+    input [`MSF_SEQ_W-1:0] seq,
+    input [`MSF_HB_BANKS-1:0] xing_bank,
+
+    output [          `MSF_SEQ_W-1:0] cand_rd_seq,
+    input  [        NUM_SEGMENTS-1:0] cand_valid,
+    input  [NUM_SEGMENTS*SLOPE_W-1:0] cand_slope,
+    input  [  NUM_SEGMENTS*BIN_W-1:0] cand_bin,
+
+    output [                `MSF_SEQ_W-1:0] hb_rd_seq,
+    input  [       NUM_LAYERS*HB_SLOTS-1:0] hb_rd_valid,
+    input  [NUM_LAYERS*HB_SLOTS*CENT_W-1:0] hb_rd_centroid,
+
+    output                       coef_rd_valid,
+    output                       coef_rd_bank,
+    output [     NUM_LAYERS-1:0] coef_rd_mask,
+    input  [`MSF_COEF_SET_W-1:0] coef_rd_data,
+
+    input [2*NUM_LAYERS*NUM_SLOPES*OFFSET_W-1:0] offsets,
+    input [           2*NUM_LAYERS*`MSF_Z_W-1:0] z_pos,
+    input [                   2*`MSF_ROAD_W-1:0] road_width,
+    input [                   2*`MSF_CFG4_W-1:0] min_layers,
+    input [                   2*`MSF_CFG4_W-1:0] qual_layers,
+    input [               2*`MSF_CHI2_CUT_W-1:0] qual_chi2,
+
+    output                          m_fit_valid,
+    output [        `MSF_SEQ_W-1:0] m_fit_seq,
+    output [  `MSF_SEG_COUNT_W-1:0] m_fit_count,
+    output [NUM_SEGMENTS*SEG_W-1:0] m_fit_segments
+);
+
+  // Datapath widths
+  localparam Z_W = `MSF_Z_W;
+  localparam COEF_W = `MSF_COEF_W;
+  localparam FRAC = `MSF_COEF_FRAC;
+  localparam SLOPE_FIT_W = `MSF_FIT_SLOPE_W;
+  localparam SLOPE_FRAC = 6;
+  localparam SLOPE_SHIFT = FRAC - SLOPE_FRAC;
+  localparam CENTRE_W = CENT_W + 2;
+  localparam VAL_W = CENT_W + 1;
+  localparam ZV_W = Z_W + VAL_W;
+  localparam NUM_W = LAYER_W + 1;
+  localparam SUM_V_W = VAL_W + LAYER_W;
+  localparam OP_W = ZV_W + LAYER_W;
+  localparam PROD_W = COEF_W + OP_W + 1;
+  localparam INTER_W = FIT_INT_W + 1;
+  localparam RES_W = INTER_W + 1;
+  localparam SZ_W = SLOPE_FIT_W + Z_W;
+  localparam ERR_W = RES_W + SLOPE_FRAC + 1;
+  localparam ERR_ABS_W = 11;
+  localparam SQ_W = 2 * ERR_ABS_W;
+  localparam SQ_SUM_W = SQ_W + LAYER_W;
+  localparam CHI2_SHIFT = 14;
+  localparam CHI2_MAX = (1 << CHI2_W) - 1;
+  localparam [CHI2_W-1:0] CHI2_TOP = CHI2_MAX;
+  localparam integer QUEUE_LAST = NUM_SEGMENTS - 1;
+  localparam [`MSF_SEG_COUNT_W-1:0] QUEUE_FILL = QUEUE_LAST[`MSF_SEG_COUNT_W-1:0];
+  localparam WARM_W = 4;
+  localparam [4:0] BIN_HALF = 5'd16;
+
+  // Schedule
+  localparam [`MSF_PHASE_W-1:0] LOAD_PHASE = `MSF_FIT_RD_PHASE - 1;
+  localparam [`MSF_PHASE_W-1:0] CAND_PHASE = `MSF_FIT_RD_PHASE + 1;
+  localparam [`MSF_PHASE_W-1:0] LAST_PHASE = `MSF_LAST_PHASE;
+  localparam [`MSF_SEQ_W-1:0] XING_DELAY = `MSF_FIT_XING_DELAY;
+
+  // The read crossing starts 11 crossings behind crossing 0, so the idle
+  // reader never addresses a crossing that is being written.
+  localparam [`MSF_SEQ_W-1:0] RD_SEQ_RESET = -XING_DELAY;
+
+  // Pipeline stages, numbered by the register that ends them
+  localparam ST_ROAD = 0;
+  localparam ST_PICK = 2;
+  localparam ST_VALUE = 3;
+  localparam ST_SUM = 4;
+  localparam ST_PROD = ST_SUM + 4;
+  localparam ST_SAT = ST_PROD + 1;
+  localparam ST_CHI = ST_SAT + 3;
+
+  // Sideband fields
+  localparam SIDE_FIRST = 0;
+  localparam SIDE_LAST = 1;
+  localparam SIDE_CAND = 2;
+  localparam SIDE_BANK = 3;
+  localparam SIDE_BIN = 4;
+  localparam SIDE_SLOPE = SIDE_BIN + BIN_W;
+  localparam SIDE_SEQ = SIDE_SLOPE + SLOPE_W;
+  localparam SIDE_W = SIDE_SEQ + `MSF_SEQ_W;
+
+  // Load the read crossing in phase 3
+  // The read crossing is held until the next phase 3, because the choice
+  // stages read the registered hit-buffer output directly for nine cycles.
+  reg [WARM_W-1:0] warm_reg;
+  reg rd_live_reg;
+  reg [`MSF_SEQ_W-1:0] rd_seq_reg;
+  reg rd_bank_reg;
+
+  wire [`MSF_SEQ_W-1:0] rd_seq_next = seq - XING_DELAY;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      warm_reg <= {WARM_W{1'b0}};
+      rd_live_reg <= 1'b0;
+      rd_seq_reg <= RD_SEQ_RESET;
+      rd_bank_reg <= 1'b0;
+    end else begin
+      if (phase == LAST_PHASE && warm_reg != XING_DELAY[WARM_W-1:0]) begin
+        warm_reg <= warm_reg + 1'b1;
+      end
+      if (phase == LOAD_PHASE) begin
+        rd_live_reg <= warm_reg == XING_DELAY[WARM_W-1:0];
+        rd_seq_reg  <= rd_seq_next;
+        rd_bank_reg <= xing_bank[rd_seq_next[`MSF_HB_BANK_W-1:0]];
+      end
+    end
+  end
+
+  assign cand_rd_seq = rd_seq_reg;
+  assign hb_rd_seq   = rd_seq_reg;
+
+  // Issue one candidate a cycle
+  reg [`MSF_SEG_COUNT_W-1:0] queue_left_reg;
+  reg [NUM_SEGMENTS-1:0] queue_valid_reg;
+  reg [NUM_SEGMENTS*SLOPE_W-1:0] queue_slope_reg;
+  reg [NUM_SEGMENTS*BIN_W-1:0] queue_bin_reg;
+
+  wire issue_first = rd_live_reg && phase == CAND_PHASE;
+  wire issue_rest = queue_left_reg != 0;
+  wire issue_valid = issue_first || issue_rest;
+  wire issue_last = issue_first ? NUM_SEGMENTS == 1 : queue_left_reg == 1;
+  wire issue_cand = issue_first ? cand_valid[0] : queue_valid_reg[0];
+  wire [SLOPE_W-1:0] issue_slope = issue_first ? cand_slope[SLOPE_W-1:0] : queue_slope_reg[SLOPE_W-1:0];
+  wire [BIN_W-1:0] issue_bin = issue_first ? cand_bin[BIN_W-1:0] : queue_bin_reg[BIN_W-1:0];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      queue_left_reg <= {`MSF_SEG_COUNT_W{1'b0}};
+    end else if (issue_first) begin
+      queue_left_reg <= QUEUE_FILL;
+    end else if (issue_rest) begin
+      queue_left_reg <= queue_left_reg - 1'b1;
+    end
+  end
+
+  // Hold the remaining candidates
+  // They are captured in phase 5, so the collector output may change later.
+  always @(posedge clk) begin
+    if (issue_first) begin
+      queue_valid_reg <= cand_valid >> 1;
+      queue_slope_reg <= cand_slope >> SLOPE_W;
+      queue_bin_reg   <= cand_bin >> BIN_W;
+    end else if (issue_rest) begin
+      queue_valid_reg <= queue_valid_reg >> 1;
+      queue_slope_reg <= queue_slope_reg >> SLOPE_W;
+      queue_bin_reg   <= queue_bin_reg >> BIN_W;
+    end
+  end
+
+  // Carry valid and sideband down the pipeline
+  reg [ST_CHI:ST_ROAD] valid_reg;
+  reg [SIDE_W-1:0] side_reg[ST_ROAD:ST_CHI];
+
+  wire [SIDE_W-1:0] issue_side = {
+    rd_seq_reg, issue_slope, issue_bin, rd_bank_reg, issue_cand, issue_last, issue_first
+  };
+
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_reg <= {ST_CHI - ST_ROAD + 1{1'b0}};
+    end else begin
+      valid_reg <= {valid_reg[ST_CHI-1:ST_ROAD], issue_valid};
+    end
+  end
+
+  always @(posedge clk) begin : side_shift
+    integer stage;
+    side_reg[ST_ROAD] <= issue_side;
+    for (stage = ST_ROAD + 1; stage <= ST_CHI; stage = stage + 1) begin
+      side_reg[stage] <= side_reg[stage-1];
+    end
+  end
+
+  // Centre the road of every layer
+  // One decoded entry of both banks selects the offset, which keeps the
+  // fanout of the bank register small.
+  localparam TABLE_ROWS = 2 * NUM_SLOPES;
+  wire [CENTRE_W-1:0] issue_base = {{(CENTRE_W - BIN_W - 5) {1'b0}}, issue_bin, BIN_HALF};
+  wire [TABLE_ROWS-1:0] issue_row_hot = {{(TABLE_ROWS - 1) {1'b0}}, 1'b1} << {rd_bank_reg, issue_slope};
+  reg [NUM_LAYERS*CENTRE_W-1:0] centre_next;
+  reg [NUM_LAYERS*CENTRE_W-1:0] centre_reg;
+  reg [OFFSET_W-1:0] issue_offset;
+  reg [OFFSET_W-1:0] row_offset;
+
+  always @(*) begin : road_centres
+    integer layer;
+    integer row;
+    for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
+      issue_offset = {OFFSET_W{1'b0}};
+      for (row = 0; row < TABLE_ROWS; row = row + 1) begin
+        row_offset = offsets[(((row/NUM_SLOPES)*NUM_LAYERS+layer)*NUM_SLOPES+row%NUM_SLOPES)*OFFSET_W+:OFFSET_W];
+        issue_offset = issue_offset | ({OFFSET_W{issue_row_hot[row]}} & row_offset);
+      end
+      centre_next[layer*CENTRE_W+:CENTRE_W] = issue_base + {{(CENTRE_W - OFFSET_W) {issue_offset[OFFSET_W-1]}}, issue_offset};
+    end
+  end
+
+  always @(posedge clk) begin
+    centre_reg <= centre_next;
+  end
+
+  // Choose the nearest hit per layer
+  wire road_bank = side_reg[ST_ROAD][SIDE_BANK];
+  wire [`MSF_ROAD_W-1:0] road_limit = road_bank ? road_width[`MSF_ROAD_W+:`MSF_ROAD_W]
+      : road_width[0+:`MSF_ROAD_W];
+  wire [NUM_LAYERS-1:0] pick_hit;
+  wire [NUM_LAYERS*CENT_W-1:0] pick_centroid;
+
+  genvar gl;
+  generate
+    for (gl = 0; gl < NUM_LAYERS; gl = gl + 1) begin : g_layer
+      msf_fit_select #(
+          .HB_SLOTS(HB_SLOTS),
+          .CENT_W  (CENT_W),
+          .CENTRE_W(CENTRE_W)
+      ) u_select (
+          .clk          (clk),
+          .road_centre  (centre_reg[gl*CENTRE_W+:CENTRE_W]),
+          .road_width   (road_limit),
+          .slot_valid   (hb_rd_valid[gl*HB_SLOTS+:HB_SLOTS]),
+          .slot_centroid(hb_rd_centroid[gl*HB_SLOTS*CENT_W+:HB_SLOTS*CENT_W]),
+          .hit          (pick_hit[gl]),
+          .centroid     (pick_centroid[gl*CENT_W+:CENT_W])
+      );
+    end
+  endgenerate
+
+  // Read the coefficients of the chosen mask
+  wire pick_bank = side_reg[ST_PICK][SIDE_BANK];
+
+  assign coef_rd_valid = valid_reg[ST_PICK] && side_reg[ST_PICK][SIDE_CAND];
+  assign coef_rd_bank  = pick_bank;
+  assign coef_rd_mask  = pick_hit;
+
+  // Offset hits from the bin centre, weight by z
+  wire [CENT_W-1:0] pick_base = {side_reg[ST_PICK][SIDE_BIN+:BIN_W], BIN_HALF};
+  reg signed [VAL_W-1:0] value;
+  reg signed [Z_W-1:0] pick_z;
+  reg [NUM_W-1:0] num_next;
+  reg [NUM_LAYERS*VAL_W-1:0] value_next;
+  reg [NUM_LAYERS*ZV_W-1:0] zv_next;
+  reg [NUM_LAYERS*ZV_W-1:0] zv_reg;
+  reg [NUM_LAYERS*VAL_W-1:0] value_reg[ST_VALUE:ST_PROD];
+  reg [NUM_LAYERS-1:0] mask_reg[ST_VALUE:ST_CHI];
+  reg [NUM_W-1:0] num_reg[ST_VALUE:ST_CHI];
+
+  always @(*) begin : hit_values
+    integer layer;
+    num_next = {NUM_W{1'b0}};
+    for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
+      value = pick_hit[layer] ? $signed({1'b0, pick_centroid[layer*CENT_W+:CENT_W]}) -
+          $signed({1'b0, pick_base}) : {VAL_W{1'b0}};
+      pick_z = pick_bank ? z_pos[(NUM_LAYERS+layer)*Z_W+:Z_W] : z_pos[layer*Z_W+:Z_W];
+      value_next[layer*VAL_W+:VAL_W] = value;
+      zv_next[layer*ZV_W+:ZV_W] = value * pick_z;
+      num_next = num_next + pick_hit[layer];
+    end
+  end
+
+  always @(posedge clk) begin : value_shift
+    integer stage;
+    value_reg[ST_VALUE] <= value_next;
+    zv_reg <= zv_next;
+    mask_reg[ST_VALUE] <= pick_hit;
+    num_reg[ST_VALUE] <= num_next;
+    for (stage = ST_VALUE + 1; stage <= ST_PROD; stage = stage + 1) begin
+      value_reg[stage] <= value_reg[stage-1];
+    end
+    for (stage = ST_VALUE + 1; stage <= ST_CHI; stage = stage + 1) begin
+      mask_reg[stage] <= mask_reg[stage-1];
+      num_reg[stage]  <= num_reg[stage-1];
+    end
+  end
+
+  // Sum values and weighted values
+  reg signed [VAL_W-1:0] value_item;
+  reg signed [ZV_W-1:0] zv_item;
+  reg signed [SUM_V_W-1:0] sum_v_next;
+  reg signed [OP_W-1:0] sum_zv_next;
+  reg signed [SUM_V_W-1:0] sum_v_reg;
+  reg signed [OP_W-1:0] sum_zv_reg;
+  reg [`MSF_COEF_SET_W-1:0] coef_reg;
+
+  always @(*) begin : value_sums
+    integer layer;
+    sum_v_next  = {SUM_V_W{1'b0}};
+    sum_zv_next = {OP_W{1'b0}};
+    for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
+      value_item = value_reg[ST_VALUE][layer*VAL_W+:VAL_W];
+      zv_item = zv_reg[layer*ZV_W+:ZV_W];
+      sum_v_next = sum_v_next + {{(SUM_V_W - VAL_W) {value_item[VAL_W-1]}}, value_item};
+      sum_zv_next = sum_zv_next + {{(OP_W - ZV_W) {zv_item[ZV_W-1]}}, zv_item};
+    end
+  end
+
+  always @(posedge clk) begin
+    sum_v_reg  <= sum_v_next;
+    sum_zv_reg <= sum_zv_next;
+    coef_reg   <= coef_rd_data;
+  end
+
+  // Multiply by the coefficients
+  wire signed [COEF_W-1:0] coef_a = coef_reg[COEF_W-1:0];
+  wire signed [COEF_W-1:0] coef_b = coef_reg[2*COEF_W-1:COEF_W];
+  wire signed [COEF_W-1:0] coef_c = coef_reg[3*COEF_W-1:2*COEF_W];
+  wire signed [  OP_W-1:0] sum_v_ext = {{(OP_W - SUM_V_W) {sum_v_reg[SUM_V_W-1]}}, sum_v_reg};
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bits below the rounding point only carry into the kept bits.
+  wire signed [PROD_W-1:0] prod_slope;
+  wire signed [PROD_W-1:0] prod_inter;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  msf_fit_arith #(
+      .COEF_W   (COEF_W),
+      .OP_W     (OP_W),
+      .ROUND_BIT(SLOPE_SHIFT - 1),
+      .SUM_W    (PROD_W)
+  ) u_arith_slope (
+      .clk   (clk),
+      .coef_a(coef_a),
+      .coef_b(coef_b),
+      .op_a  (sum_zv_reg),
+      .op_b  (sum_v_ext),
+      .sum   (prod_slope)
+  );
+
+  msf_fit_arith #(
+      .COEF_W   (COEF_W),
+      .OP_W     (OP_W),
+      .ROUND_BIT(FRAC - 1),
+      .SUM_W    (PROD_W)
+  ) u_arith_inter (
+      .clk   (clk),
+      .coef_a(coef_b),
+      .coef_b(coef_c),
+      .op_a  (sum_zv_reg),
+      .op_b  (sum_v_ext),
+      .sum   (prod_inter)
+  );
+
+  // Round and saturate slope and intercept
+  // The intercept is clamped to one bit more than its field. This still
+  // saturates the field and forces every residual of 2^11 or more, so the
+  // residual datapath stays narrow.
+  wire [PROD_W-SLOPE_SHIFT-1:0] slope_raw = prod_slope[PROD_W-1:SLOPE_SHIFT];
+  wire [PROD_W-FRAC-1:0] inter_raw = prod_inter[PROD_W-1:FRAC];
+  wire slope_fits = &slope_raw[PROD_W-SLOPE_SHIFT-1:SLOPE_FIT_W-1]
+      || ~|slope_raw[PROD_W-SLOPE_SHIFT-1:SLOPE_FIT_W-1];
+  wire inter_fits = &inter_raw[PROD_W-FRAC-1:INTER_W-1] || ~|inter_raw[PROD_W-FRAC-1:INTER_W-1];
+  wire signed [SLOPE_FIT_W-1:0] slope_sat = slope_fits ? slope_raw[SLOPE_FIT_W-1:0]
+      : {slope_raw[PROD_W-SLOPE_SHIFT-1], {(SLOPE_FIT_W - 1) {~slope_raw[PROD_W-SLOPE_SHIFT-1]}}};
+  wire signed [INTER_W-1:0] inter_sat = inter_fits ? inter_raw[INTER_W-1:0]
+      : {inter_raw[PROD_W-FRAC-1], {(INTER_W - 1) {~inter_raw[PROD_W-FRAC-1]}}};
+
+  // Add the bin centre
+  wire sat_bank = side_reg[ST_PROD][SIDE_BANK];
+  wire signed [INTER_W:0] sat_base = {
+    {(INTER_W + 1 - BIN_W - 5) {1'b0}}, side_reg[ST_PROD][SIDE_BIN+:BIN_W], BIN_HALF
+  };
+  wire signed [INTER_W:0] inter_full = inter_sat + sat_base;
+  wire inter_full_fits = inter_full[INTER_W:FIT_INT_W-1] == {(INTER_W - FIT_INT_W + 2) {1'b0}}
+      || inter_full[INTER_W:FIT_INT_W-1] == {(INTER_W - FIT_INT_W + 2) {1'b1}};
+  wire [FIT_INT_W-1:0] intercept_next = inter_full_fits ? inter_full[FIT_INT_W-1:0]
+      : {inter_full[INTER_W], {(FIT_INT_W - 1) {~inter_full[INTER_W]}}};
+
+  reg signed [Z_W-1:0] sat_z;
+  reg signed [VAL_W-1:0] sat_value;
+  reg [NUM_LAYERS*RES_W-1:0] res_next;
+  reg [NUM_LAYERS*SZ_W-1:0] sz_next;
+  reg [NUM_LAYERS*RES_W-1:0] res_reg;
+  reg [NUM_LAYERS*SZ_W-1:0] sz_reg;
+  reg [SLOPE_FIT_W-1:0] slope_reg[ST_SAT:ST_CHI];
+  reg [FIT_INT_W-1:0] intercept_reg[ST_SAT:ST_CHI];
+
+  always @(*) begin : residual_inputs
+    integer layer;
+    for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
+      sat_z = sat_bank ? z_pos[(NUM_LAYERS+layer)*Z_W+:Z_W] : z_pos[layer*Z_W+:Z_W];
+      sat_value = value_reg[ST_PROD][layer*VAL_W+:VAL_W];
+      res_next[layer*RES_W+:RES_W] = {{(RES_W - VAL_W) {sat_value[VAL_W-1]}}, sat_value}
+          - {inter_sat[INTER_W-1], inter_sat};
+      sz_next[layer*SZ_W+:SZ_W] = slope_sat * sat_z;
+    end
+  end
+
+  always @(posedge clk) begin : fit_shift
+    integer stage;
+    res_reg <= res_next;
+    sz_reg <= sz_next;
+    slope_reg[ST_SAT] <= slope_sat;
+    intercept_reg[ST_SAT] <= intercept_next;
+    for (stage = ST_SAT + 1; stage <= ST_CHI; stage = stage + 1) begin
+      slope_reg[stage] <= slope_reg[stage-1];
+      intercept_reg[stage] <= intercept_reg[stage-1];
+    end
+  end
+
+  // Form residuals, clamp large ones
+  localparam signed [ERR_W-1:0] ERR_LIMIT = 1 << ERR_ABS_W;
+  reg signed [RES_W-1:0] res_item;
+  reg signed [SZ_W-1:0] sz_item;
+  reg signed [ERR_W-1:0] err;
+  reg err_big;
+  reg [NUM_LAYERS*ERR_ABS_W-1:0] err_abs_next;
+  reg err_big_next;
+  reg [NUM_LAYERS*ERR_ABS_W-1:0] err_abs_reg;
+  reg err_big_reg;
+
+  always @(*) begin : residuals
+    integer layer;
+    err_big_next = 1'b0;
+    for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
+      res_item = res_reg[layer*RES_W+:RES_W];
+      sz_item = sz_reg[layer*SZ_W+:SZ_W];
+      err = {res_item[RES_W-1], res_item, {SLOPE_FRAC{1'b0}}} - {{(ERR_W - SZ_W) {sz_item[SZ_W-1]}}, sz_item};
+      err_big = mask_reg[ST_SAT][layer] && (err >= ERR_LIMIT || err <= -ERR_LIMIT);
+      err_big_next = err_big_next || err_big;
+      err_abs_next[layer*ERR_ABS_W+:ERR_ABS_W] = mask_reg[ST_SAT][layer] && !err_big
+          ? (err[ERR_W-1] ? -err[ERR_ABS_W-1:0] : err[ERR_ABS_W-1:0]) : {ERR_ABS_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    err_abs_reg <= err_abs_next;
+    err_big_reg <= err_big_next;
+  end
+
+  // Square residuals
+  reg [NUM_LAYERS*SQ_W-1:0] square_reg;
+  reg square_big_reg;
+
+  always @(posedge clk) begin : squares
+    integer layer;
+    for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
+      square_reg[layer*SQ_W+:SQ_W] <= err_abs_reg[layer*ERR_ABS_W+:ERR_ABS_W]
+          * err_abs_reg[layer*ERR_ABS_W+:ERR_ABS_W];
+    end
+    square_big_reg <= err_big_reg;
+  end
+
+  // Sum squares into the chi-square
+  reg [SQ_SUM_W-1:0] square_sum;
+  reg [  CHI2_W-1:0] chi2_reg;
+
+  always @(*) begin : square_total
+    integer layer;
+    square_sum = {SQ_SUM_W{1'b0}};
+    for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
+      square_sum = square_sum + {{(SQ_SUM_W - SQ_W) {1'b0}}, square_reg[layer*SQ_W+:SQ_W]};
+    end
+  end
+
+  wire chi2_over = square_big_reg || square_sum[SQ_SUM_W-1:CHI2_SHIFT] > CHI2_MAX;
+
+  always @(posedge clk) begin
+    chi2_reg <= chi2_over ? CHI2_TOP : square_sum[CHI2_SHIFT+:CHI2_W];
+  end
+
+  // Grade and pack the segment
+  wire [SIDE_W-1:0] chi_side = side_reg[ST_CHI];
+  wire chi_bank = chi_side[SIDE_BANK];
+  wire [NUM_W-1:0] chi_num = num_reg[ST_CHI];
+  wire [`MSF_CFG4_W-1:0] chi_min_layers = chi_bank ? min_layers[`MSF_CFG4_W+:`MSF_CFG4_W]
+      : min_layers[0+:`MSF_CFG4_W];
+  wire [`MSF_CFG4_W-1:0] chi_qual_layers = chi_bank ? qual_layers[`MSF_CFG4_W+:`MSF_CFG4_W]
+      : qual_layers[0+:`MSF_CFG4_W];
+  wire [`MSF_CHI2_CUT_W-1:0] chi_qual_chi2 = chi_bank ? qual_chi2[`MSF_CHI2_CUT_W+:`MSF_CHI2_CUT_W]
+      : qual_chi2[0+:`MSF_CHI2_CUT_W];
+  wire [`MSF_QUAL_W-1:0] quality = {
+    {{(`MSF_CFG4_W - NUM_W) {1'b0}}, chi_num} >= chi_qual_layers,
+    {{(`MSF_CHI2_CUT_W - CHI2_W) {1'b0}}, chi2_reg} <= chi_qual_chi2
+  };
+  wire give = valid_reg[ST_CHI] && chi_side[SIDE_CAND]
+      && {{(`MSF_CFG4_W - NUM_W) {1'b0}}, chi_num} >= chi_min_layers;
+  wire [SEG_W-1:0] segment = {
+    chi_side[SIDE_SLOPE+:SLOPE_W],
+    chi_side[SIDE_BIN+:BIN_W],
+    mask_reg[ST_CHI],
+    quality,
+    chi2_reg,
+    slope_reg[ST_CHI],
+    intercept_reg[ST_CHI]
+  };
+
+  // Append to the result of the crossing
+  reg m_fit_valid_reg;
+  reg [`MSF_SEQ_W-1:0] m_fit_seq_reg;
+  reg [`MSF_SEG_COUNT_W-1:0] m_fit_count_reg;
+  reg [NUM_SEGMENTS*SEG_W-1:0] m_fit_segments_reg;
+  reg [`MSF_SEG_COUNT_W-1:0] count_next;
+  reg [NUM_SEGMENTS*SEG_W-1:0] segments_next;
+
+  always @(*) begin : append
+    integer slot;
+    count_next = chi_side[SIDE_FIRST] ? {`MSF_SEG_COUNT_W{1'b0}} : m_fit_count_reg;
+    segments_next = chi_side[SIDE_FIRST] ? {NUM_SEGMENTS * SEG_W{1'b0}} : m_fit_segments_reg;
+    for (slot = 0; slot < NUM_SEGMENTS; slot = slot + 1) begin
+      if (give && count_next == slot[`MSF_SEG_COUNT_W-1:0]) begin
+        segments_next[slot*SEG_W+:SEG_W] = segment;
+      end
+    end
+    count_next = count_next + give;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_fit_valid_reg <= 1'b0;
+      m_fit_seq_reg <= {`MSF_SEQ_W{1'b0}};
+      m_fit_count_reg <= {`MSF_SEG_COUNT_W{1'b0}};
+      m_fit_segments_reg <= {NUM_SEGMENTS * SEG_W{1'b0}};
+    end else begin
+      m_fit_valid_reg <= valid_reg[ST_CHI] && chi_side[SIDE_LAST];
+      if (valid_reg[ST_CHI]) begin
+        m_fit_seq_reg <= chi_side[SIDE_SEQ+:`MSF_SEQ_W];
+        m_fit_count_reg <= count_next;
+        m_fit_segments_reg <= segments_next;
+      end
+    end
+  end
+
+  assign m_fit_valid = m_fit_valid_reg;
+  assign m_fit_seq = m_fit_seq_reg;
+  assign m_fit_count = m_fit_count_reg;
+  assign m_fit_segments = m_fit_segments_reg;
+
+endmodule
