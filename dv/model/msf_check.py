@@ -1,0 +1,560 @@
+#!/usr/bin/env python3
+"""Medway-SF frame checker."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import msf_model as msf  # noqa: E402
+
+OPTIONS = ("noframes", "efficiency", "fit")
+EFFICIENCY_TARGET = 98.0
+EFFICIENCY_INTERCEPT = 32
+EFFICIENCY_SLOPE = 0.1
+FIT_TOLERANCE = 1.0
+SLOPE_SCALE = 64
+MISMATCH_DETAIL = 5
+ERROR_DETAIL = 10
+PROGRESS_STEP = 20000
+REQUIRED_COUNTERS = (0, 1, 2, 3, 4, 5)
+
+
+class LogError(Exception):
+    """A run log record that cannot be used."""
+
+
+class Run:
+    """Records between one reset and the next."""
+
+    def __init__(self, line):
+        self.line = line
+        self.hits = []
+        self.frames = {}
+        self.duplicates = []
+        self.truths = []
+        self.counters = {}
+
+
+class Log:
+    """Parsed run log."""
+
+    def __init__(self):
+        self.runs = []
+        self.options = set()
+        self.skipped_frames = 0
+        self.errors = []
+        self.error_count = 0
+
+
+def parse_hit(fields, build):
+    crossing = int(fields[1])
+    port = int(fields[2], 16)
+    layer = int(fields[3], 16)
+    strip = int(fields[4], 16)
+    bcid = int(fields[5], 16)
+    bcr = int(fields[6], 16)
+    if not 0 <= port < build.ports:
+        raise LogError("port out of range")
+
+    # Accept the layer within the port or the chamber layer
+    if layer in (2 * port, 2 * port + 1):
+        pass
+    elif layer in (0, 1):
+        layer += 2 * port
+    else:
+        raise LogError("layer not served by this port")
+    if not 0 <= strip < build.strips or not 0 <= bcid < 4096 or not 0 <= bcr < 8:
+        raise LogError("field out of range")
+    return (crossing, layer, strip, bcid, bcr)
+
+
+def parse_log(path, build):
+    log = Log()
+    current = None
+    with open(path, encoding="ascii") as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            tag = fields[0]
+            try:
+                if tag == "R" and len(fields) == 1:
+                    current = Run(number)
+                    log.runs.append(current)
+                elif tag == "C" and len(fields) == 2:
+                    if fields[1] not in OPTIONS:
+                        raise LogError("unknown option")
+                    log.options.add(fields[1])
+                elif tag == "F" and len(fields) == 2 + msf.FRAME_WORDS:
+                    if current is None:
+                        log.skipped_frames += 1
+                        continue
+                    slot = int(fields[1])
+                    words = tuple(int(field, 16) for field in fields[2:])
+                    if any(word > build.word_mask or word < 0 for word in words):
+                        raise LogError("word wider than the link")
+                    if slot in current.frames:
+                        current.duplicates.append(slot)
+                    current.frames[slot] = words
+                elif current is None:
+                    raise LogError("record before the first reset")
+                elif tag == "H" and len(fields) == 7:
+                    current.hits.append(parse_hit(fields, build))
+                elif tag == "T" and len(fields) == 5:
+                    current.truths.append((int(fields[1]), float(fields[2]), float(fields[3]),
+                                           int(fields[4], 16)))
+                elif tag == "N" and len(fields) == 3:
+                    index = int(fields[1], 16)
+                    if index >= msf.COUNTER_BASE:
+                        index = (index - msf.COUNTER_BASE) // 2
+                    if not 0 <= index < len(msf.COUNTER_NAMES):
+                        raise LogError("unknown counter")
+                    current.counters[index] = int(fields[2], 16)
+                else:
+                    raise LogError("unknown record")
+            except (ValueError, LogError) as error:
+                log.error_count += 1
+                if len(log.errors) < ERROR_DETAIL:
+                    log.errors.append(f"line {number}: {error}: {line.strip()}")
+    return log
+
+
+def frame_problems(build, frame):
+    """Return the layout rules that a decoded live frame breaks."""
+    problems = []
+    if frame["header"] != 1:
+        problems.append("header bit clear")
+    if frame["crc"] != frame["crc_expected"]:
+        problems.append(f"CRC {frame['crc']:04x}, expected {frame['crc_expected']:04x}")
+    if frame["flags"] & 0x80:
+        problems.append("flag bit 7 set")
+    if frame["reserved"]:
+        problems.append("word 0 bits 2:0 set")
+    if frame["count"] > build.segments:
+        problems.append(f"segment count {frame['count']}")
+    idle = 1 if frame["count"] == 0 and frame["flags"] == 0 else 0
+    if frame["idle"] != idle:
+        problems.append(f"idle bit {frame['idle']}, expected {idle}")
+    for index in range(frame["count"], build.segments):
+        if any(frame["segments"][index].values()):
+            problems.append(f"unused segment slot {index} not zero")
+    return problems
+
+
+class Checker:
+    """Compares a run log with the reference model."""
+
+    def __init__(self, build, log):
+        self.build = build
+        self.log = log
+        self.noframes = "noframes" in log.options
+        self.failures = []
+        self.mismatches = []
+        self.mismatch_count = 0
+        self.frames_compared = 0
+        self.frames_checked = 0
+        self.alignment_checked = 0
+        self.unpredictable = 0
+        self.counter_mismatches = 0
+        self.counters_compared = 0
+        self.counter_records = 0
+        self.efficiency_found = 0
+        self.efficiency_total = 0
+        self.efficiency_excluded = 0
+        self.fit_segments = 0
+        self.fit_worst_slope = 0.0
+        self.fit_worst_intercept = 0.0
+        self.fit_outside = 0
+        self.fit_mask_mismatches = 0
+        self.fit_degenerate = 0
+        self.fit_saturated = 0
+        self.fit_skipped = 0
+        self.late_hits = 0
+        self.out_of_window_hits = 0
+
+    def fail(self, reason):
+        self.failures.append(reason)
+        print(f"check: error: {reason}")
+
+    def mismatch(self, slot, crossing, reason, expected, seen):
+        self.mismatch_count += 1
+        if len(self.mismatches) < MISMATCH_DETAIL:
+            self.mismatches.append((slot, crossing, reason, expected, seen))
+
+    # Frame slots
+
+    def check_slots(self, run, index):
+        slots = sorted(run.frames)
+        if run.duplicates:
+            self.fail(f"run {index}: {len(run.duplicates)} slots sent twice, first {run.duplicates[0]}")
+        if slots and slots[-1] - slots[0] + 1 != len(slots):
+            missing = next(slot for slot in range(slots[0], slots[-1] + 1) if slot not in run.frames)
+            self.fail(f"run {index}: frame slots not contiguous, first missing slot {missing}")
+        return slots
+
+    def check_alignment(self, slot, words):
+        self.alignment_checked += 1
+        expected = msf.alignment_frame(self.build)
+        if words != expected:
+            self.mismatch(slot, None, "alignment frame expected", expected, words)
+
+    def check_predicted_fields(self, slot, result, frame, words):
+        """Compare the fields that frame loss or hit-buffer order cannot change."""
+        problems = frame_problems(self.build, frame)
+        if frame["bcid"] != result.bcid:
+            problems.append(f"bcid {frame['bcid']}, expected {result.bcid}")
+        if frame["epoch"] != result.epoch & 0xF:
+            problems.append(f"epoch {frame['epoch']}, expected {result.epoch & 0xF}")
+        fixed = msf.FLAG_LATE | msf.FLAG_TABLE | msf.FLAG_CAL | msf.FLAG_EPOCH
+        if (frame["flags"] ^ result.flags) & fixed:
+            problems.append(f"flags {msf.format_flags(frame['flags'])}, "
+                            f"expected {msf.format_flags(result.flags)}")
+        elif frame["flags"] & msf.FLAG_QUEUE and self.noframes:
+            if frame["status"] > result.status:
+                problems.append(f"status {frame['status']} above {result.status} clusters")
+        elif frame["flags"] != result.flags:
+            problems.append(f"flags {msf.format_flags(frame['flags'])}, "
+                            f"expected {msf.format_flags(result.flags)}")
+        elif frame["status"] != result.status:
+            problems.append(f"status {frame['status']}, expected {result.status}")
+        if problems:
+            self.mismatch(slot, result.crossing, "; ".join(problems), result.words, words)
+
+    # Targets
+
+    def measure_fit(self, model, result, frame):
+        bank = model.bank
+        for index in range(min(frame["count"], self.build.segments)):
+            fields = frame["segments"][index]
+            if fields["slope_bin"] >= self.build.slopes or fields["intercept_bin"] >= self.build.bins:
+                self.fit_mask_mismatches += 1
+                continue
+            chosen = model.choose_hits(fields["slope_bin"], fields["intercept_bin"], result.hit_buffer)
+            mask = sum(1 << layer for layer in chosen)
+            if mask != fields["mask"]:
+                self.fit_mask_mismatches += 1
+                continue
+            z_values = [bank.z_pos[layer] for layer in sorted(chosen)]
+            x_values = [chosen[layer] for layer in sorted(chosen)]
+            if len(set(z_values)) < 2:
+                self.fit_degenerate += 1
+                continue
+            slope, intercept = np.polyfit(np.array(z_values, dtype=float),
+                                          np.array(x_values, dtype=float), 1)
+            slope *= SLOPE_SCALE
+            slope_limit = 1 << (msf.SLOPE_WIDTH - 1)
+            intercept_limit = 1 << (self.build.intercept_width - 1)
+            if abs(slope) >= slope_limit - 1 or abs(intercept) >= intercept_limit - 1:
+                self.fit_saturated += 1
+                continue
+            self.fit_segments += 1
+            slope_error = abs(fields["slope"] - slope)
+            intercept_error = abs(fields["intercept"] - intercept)
+            self.fit_worst_slope = max(self.fit_worst_slope, slope_error)
+            self.fit_worst_intercept = max(self.fit_worst_intercept, intercept_error)
+            if max(slope_error, intercept_error) > FIT_TOLERANCE + 1e-9:
+                self.fit_outside += 1
+
+    def measure_efficiency(self, run, decoded):
+        for crossing, intercept, slope, mask in run.truths:
+            if bin(mask).count("1") < self.build.track_layers:
+                continue
+            frame = decoded.get(crossing + msf.LATENCY)
+            if crossing < msf.FIRST_LIVE or frame is None or frame["alignment"]:
+                self.efficiency_excluded += 1
+                continue
+            self.efficiency_total += 1
+            for index in range(min(frame["count"], self.build.segments)):
+                fields = frame["segments"][index]
+                if (abs(fields["intercept"] - intercept) <= EFFICIENCY_INTERCEPT
+                        and abs(fields["slope"] / SLOPE_SCALE - slope) <= EFFICIENCY_SLOPE):
+                    self.efficiency_found += 1
+                    break
+
+    # Counters
+
+    def check_counters(self, run, index, intake, results, logged):
+        if not run.counters:
+            return
+        self.counter_records += len(run.counters)
+        seen = run.counters
+        limit = msf.COUNTER_MAX
+
+        def bounds(attribute):
+            low = sum(getattr(results[crossing], attribute) for crossing in results if crossing in logged)
+            high = sum(getattr(results[crossing], attribute) for crossing in results)
+            return min(low, limit), min(high, limit)
+
+        hitbuf = bounds("hitbuf_overflows")
+        candidates = bounds("candidate_overflow")
+        expected = {
+            0: (min(intake.late_hits, limit),) * 2,
+            1: (min(intake.out_of_window_hits, limit),) * 2,
+        }
+        queue_drops = seen.get(2)
+        if not self.noframes:
+            expected[2] = (0, 0)
+            expected[4] = (0, 0)
+        if not self.noframes or queue_drops == 0:
+            expected[3] = hitbuf
+            expected[5] = candidates
+        else:
+            expected[3] = (0, hitbuf[1])
+            expected[5] = (0, candidates[1])
+
+        for counter in sorted(seen):
+            name = msf.COUNTER_NAMES[counter]
+            value = seen[counter]
+            if counter not in expected:
+                print(f"check: run {index}: counter {name} = {value} (not predicted)")
+                continue
+            low, high = expected[counter]
+            self.counters_compared += 1
+            text = f"{low}" if low == high else f"{low} to {high}"
+            if low <= value <= high:
+                print(f"check: run {index}: counter {name} = {value}, expected {text}")
+            else:
+                self.counter_mismatches += 1
+                self.fail(f"run {index}: counter {name} = {value}, expected {text}")
+        for counter in REQUIRED_COUNTERS:
+            if counter not in seen:
+                self.fail(f"run {index}: counter {msf.COUNTER_NAMES[counter]} not logged")
+
+        # Check drop counters against flagged frames
+        if self.noframes and queue_drops is not None:
+            forced = seen.get(4)
+            flagged = sum(1 for crossing in logged
+                          if crossing in results and results[crossing].seen_queue)
+            deficit = sum(results[crossing].deficit for crossing in logged if crossing in results)
+            if queue_drops < max(flagged, deficit):
+                self.fail(f"run {index}: QUEUE_DROPS {queue_drops} below {max(flagged, deficit)} "
+                          "clusters missing from flagged frames")
+            if forced is not None and forced < flagged:
+                self.fail(f"run {index}: FORCED_CLOSES {forced} below {flagged} QUEUE frames")
+            if forced == 0 and queue_drops > 0:
+                self.fail(f"run {index}: QUEUE_DROPS {queue_drops} without a forced close")
+
+    # Runs
+
+    def check_run(self, model, run, index):
+        build = self.build
+        print(f"check: run {index} (line {run.line}): {len(run.hits)} hits, "
+              f"{len(run.frames)} frames, {len(run.truths)} truth tracks")
+        intake = model.intake(run.hits)
+        self.late_hits = intake.late_hits
+        self.out_of_window_hits = intake.out_of_window_hits
+        print(f"check: run {index}: {intake.accepted_hits} hits accepted, {intake.masked_hits} masked, "
+              f"{intake.late_hits} late, {intake.out_of_window_hits} out of window, "
+              f"{sum(len(clusters) for clusters in intake.clusters.values())} clusters")
+        if intake.early_transfers:
+            self.fail(f"run {index}: {intake.early_transfers} hits transferred before crossing "
+                      f"{msf.FIRST_LIVE}")
+
+        slots = self.check_slots(run, index)
+        unpredictable = self.unpredictable
+        model.prepare(intake, [crossing for crossing in intake.clusters if crossing >= msf.FIRST_LIVE])
+        results = {}
+        logged = set()
+        decoded = {}
+
+        # Compare every frame slot
+        for count, slot in enumerate(slots, 1):
+            words = run.frames[slot]
+            if count % PROGRESS_STEP == 0:
+                print(f"check: run {index}: {count} of {len(slots)} slots")
+            if slot < msf.FIRST_LIVE_SLOT:
+                self.check_alignment(slot, words)
+                continue
+            crossing = slot - msf.LATENCY
+            result = model.crossing(crossing, intake)
+            result.seen_queue = False
+            result.deficit = 0
+            results[crossing] = result
+            logged.add(crossing)
+            frame = msf.decode_frame(build, words)
+            decoded[slot] = frame
+            if frame["alignment"]:
+                self.mismatch(slot, crossing, "alignment frame in a live slot", result.words, words)
+                continue
+            if self.noframes:
+                self.frames_checked += 1
+                if frame["flags"] & msf.FLAG_QUEUE:
+                    result.seen_queue = True
+                    result.deficit = max(0, result.status - frame["status"])
+                self.check_predicted_fields(slot, result, frame, words)
+            elif result.predictable:
+                self.frames_compared += 1
+                if words != result.words:
+                    differing = [word for word in range(msf.FRAME_WORDS) if words[word] != result.words[word]]
+                    self.mismatch(slot, crossing, f"words {differing} differ", result.words, words)
+            else:
+                self.unpredictable += 1
+                self.frames_checked += 1
+                self.check_predicted_fields(slot, result, frame, words)
+
+            # Measure the fit of every sent segment
+            predictable = result.predictable and not frame["flags"] & msf.FLAG_QUEUE
+            if frame["count"]:
+                if predictable:
+                    self.measure_fit(model, result, frame)
+                else:
+                    self.fit_skipped += frame["count"]
+
+        # Predict crossings whose frames were not logged
+        for crossing in intake.clusters:
+            if crossing >= msf.FIRST_LIVE and crossing not in results:
+                result = model.crossing(crossing, intake)
+                result.seen_queue = False
+                result.deficit = 0
+                results[crossing] = result
+        if self.unpredictable > unpredictable:
+            print(f"check: run {index}: {self.unpredictable - unpredictable} crossings overflow the hit buffer, "
+                  "their segments are not compared")
+
+        self.measure_efficiency(run, decoded)
+        self.check_counters(run, index, intake, results, logged)
+
+    def run(self, model):
+        for index, run in enumerate(self.log.runs):
+            self.check_run(model, run, index)
+
+        # Report the first mismatches
+        for slot, crossing, reason, expected, seen in self.mismatches:
+            label = f"crossing {crossing}" if crossing is not None else "alignment"
+            print(f"check: mismatch in slot {slot} ({label}): {reason}")
+            for word in range(msf.FRAME_WORDS):
+                marker = "" if expected[word] == seen[word] else "  <--"
+                print(f"check:   word {word}: expected {expected[word]:0{self.build.link_width // 4}x} "
+                      f"seen {seen[word]:0{self.build.link_width // 4}x}{marker}")
+            for line in msf.describe_frame(self.build, expected):
+                print(f"check:   expected {line}")
+            for line in msf.describe_frame(self.build, seen):
+                print(f"check:   seen     {line}")
+        if self.mismatch_count:
+            self.fail(f"{self.mismatch_count} frames differ from the model")
+
+
+def efficiency_percent(checker):
+    if not checker.efficiency_total:
+        return 0.0
+    return 100.0 * checker.efficiency_found / checker.efficiency_total
+
+
+def write_report(path, checker, build, verdict):
+    worst = max(checker.fit_worst_slope, checker.fit_worst_intercept)
+    lines = [
+        f"build: {build.name}",
+        f"options: {' '.join(sorted(checker.log.options)) or 'none'}",
+        f"runs: {len(checker.log.runs)}",
+        f"frames_compared: {checker.frames_compared}",
+        f"frames_checked: {checker.frames_checked}",
+        f"alignment_frames: {checker.alignment_checked}",
+        f"frame_mismatches: {checker.mismatch_count}",
+        f"hitbuf_unpredictable: {checker.unpredictable}",
+        f"latency_crossings: {msf.LATENCY}",
+        f"counters_compared: {checker.counters_compared}",
+        f"counter_mismatches: {checker.counter_mismatches}",
+        f"late_hits: {checker.late_hits}",
+        f"out_of_window_hits: {checker.out_of_window_hits}",
+        f"efficiency_found: {checker.efficiency_found}",
+        f"efficiency_total: {checker.efficiency_total}",
+        f"efficiency_percent: {efficiency_percent(checker):.2f}",
+        f"fit_segments: {checker.fit_segments}",
+        f"fit_worst_slope_lsb: {checker.fit_worst_slope:.3f}",
+        f"fit_worst_intercept_lsb: {checker.fit_worst_intercept:.3f}",
+        f"fit_worst_lsb: {worst:.3f}",
+        f"fit_outside_1_lsb: {checker.fit_outside}",
+        f"result: {verdict}",
+    ]
+    with open(path, "w", encoding="ascii") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Compare a Medway-SF run log with the reference model.")
+    parser.add_argument("--build", choices=sorted(msf.BUILDS), required=True)
+    parser.add_argument("--config", required=True)
+    parser.add_argument("--log", required=True)
+    parser.add_argument("--report")
+    args = parser.parse_args()
+    build = msf.BUILDS[args.build]
+
+    # Load the configuration
+    try:
+        config = msf.Config.read(args.config)
+        model = msf.Model(build, config)
+    except (OSError, msf.ConfigError) as error:
+        print(f"check: {error}")
+        print("FAIL configuration not usable")
+        return 1
+    print(f"check: {build.name} build, orbit length {model.timer.orbit_length}, "
+          f"threshold {model.bank.threshold}, road width {model.bank.road_width}")
+
+    # Parse the run log
+    try:
+        log = parse_log(args.log, build)
+    except OSError as error:
+        print(f"check: {error}")
+        print("FAIL run log not readable")
+        return 1
+    print(f"check: {len(log.runs)} runs, options {' '.join(sorted(log.options)) or 'none'}")
+    if log.skipped_frames:
+        print(f"check: {log.skipped_frames} frames before the first reset not checked")
+
+    checker = Checker(build, log)
+    for error in log.errors:
+        checker.fail(error)
+    if log.error_count > len(log.errors):
+        checker.fail(f"{log.error_count - len(log.errors)} more unparsed lines")
+    if not log.runs:
+        checker.fail("no reset record")
+    checker.run(model)
+
+    # Check that every required part ran
+    live = sum(1 for run in log.runs for slot in run.frames if slot >= msf.FIRST_LIVE_SLOT)
+    if not live:
+        checker.fail("no live frame in the log")
+    if not checker.counter_records:
+        checker.fail("no counter record in the log")
+
+    # Judge the fit
+    worst = max(checker.fit_worst_slope, checker.fit_worst_intercept)
+    print(f"check: fit: {checker.fit_segments} segments, worst slope {checker.fit_worst_slope:.3f} LSB, "
+          f"worst intercept {checker.fit_worst_intercept:.3f} LSB, {checker.fit_degenerate} with one z, "
+          f"{checker.fit_saturated} saturated, {checker.fit_skipped} not predictable")
+    if checker.fit_mask_mismatches:
+        checker.fail(f"{checker.fit_mask_mismatches} segments use hits other than the road choice")
+    if "fit" in log.options:
+        if not checker.fit_segments:
+            checker.fail("fit: no segment to measure")
+        elif checker.fit_outside:
+            checker.fail(f"fit: {checker.fit_outside} segments beyond {FIT_TOLERANCE:g} LSB, "
+                         f"worst {worst:.3f} LSB")
+
+    # Judge the efficiency
+    percent = efficiency_percent(checker)
+    if checker.efficiency_total or "efficiency" in log.options:
+        print(f"check: efficiency: {checker.efficiency_found} of {checker.efficiency_total} "
+              f"tracks found ({percent:.2f}%), {checker.efficiency_excluded} without a logged frame")
+    if "efficiency" in log.options:
+        if not checker.efficiency_total:
+            checker.fail("efficiency: no truth track with a logged frame")
+        elif percent < EFFICIENCY_TARGET:
+            checker.fail(f"efficiency {percent:.2f}% below {EFFICIENCY_TARGET:g}%")
+
+    print(f"check: {checker.frames_compared} frames compared, {checker.frames_checked} checked, "
+          f"{checker.alignment_checked} alignment frames, {checker.counters_compared} counters compared")
+    verdict = "PASS" if not checker.failures else f"FAIL {checker.failures[0]}"
+    if args.report:
+        write_report(args.report, checker, build, verdict)
+        print(f"check: wrote {args.report}")
+    print(verdict)
+    return 0 if not checker.failures else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

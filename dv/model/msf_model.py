@@ -1,0 +1,733 @@
+"""Medway-SF transaction-level reference model."""
+
+import numpy as np
+
+from msf_crc import crc16, crc16_words
+
+
+class Build:
+    """Sizes of one build."""
+
+    def __init__(self, name, layers, strips, ports, slopes, bins, segments,
+                 link_width, hb_slots, strip_width, cent_width, offset_width,
+                 slope_bin_width, intercept_bin_width, chi2_width, status_width,
+                 track_layers):
+        self.name = name
+        self.layers = layers
+        self.strips = strips
+        self.ports = ports
+        self.slopes = slopes
+        self.bins = bins
+        self.segments = segments
+        self.link_width = link_width
+        self.hb_slots = hb_slots
+        self.strip_width = strip_width
+        self.cent_width = cent_width
+        self.offset_width = offset_width
+        self.slope_bin_width = slope_bin_width
+        self.intercept_bin_width = intercept_bin_width
+        self.chi2_width = chi2_width
+        self.chi2_max = (1 << chi2_width) - 1
+        self.status_width = status_width
+        self.status_max = (1 << status_width) - 1
+        self.intercept_width = cent_width + 2
+        self.track_layers = track_layers
+        self.word_mask = (1 << link_width) - 1
+
+        # Segment fields, most significant first
+        self.segment_fields = (
+            ("slope_bin", slope_bin_width, False),
+            ("intercept_bin", intercept_bin_width, False),
+            ("mask", layers, False),
+            ("quality", 2, False),
+            ("chi2", chi2_width, False),
+            ("slope", SLOPE_WIDTH, True),
+            ("intercept", self.intercept_width, True),
+        )
+        self.segment_width = sum(width for _, width, _ in self.segment_fields)
+        self.block_width = segments * self.segment_width
+
+
+SLOPE_WIDTH = 11
+
+BUILDS = {
+    "large": Build("large", layers=8, strips=512, ports=4, slopes=64, bins=128,
+                   segments=4, link_width=32, hb_slots=8, strip_width=9,
+                   cent_width=12, offset_width=13, slope_bin_width=6,
+                   intercept_bin_width=7, chi2_width=8, status_width=16,
+                   track_layers=6),
+    "small": Build("small", layers=4, strips=256, ports=2, slopes=32, bins=64,
+                   segments=2, link_width=16, hb_slots=12, strip_width=8,
+                   cent_width=11, offset_width=12, slope_bin_width=5,
+                   intercept_bin_width=6, chi2_width=7, status_width=4,
+                   track_layers=3),
+}
+
+# Crossing schedule
+FIRST_LIVE = 64
+LATENCY = 14
+FIRST_LIVE_SLOT = FIRST_LIVE + LATENCY
+FRAME_WORDS = 9
+HISTORY_DEPTH = 8
+LATE_LATENESS = 7
+BIN_WIDTH = 32
+COUNT_MAX = 7
+MIN_ORBIT_LENGTH = 16
+
+# Frame flags
+FLAG_LATE = 1 << 0
+FLAG_QUEUE = 1 << 1
+FLAG_HITBUF = 1 << 2
+FLAG_CANDIDATES = 1 << 3
+FLAG_TABLE = 1 << 4
+FLAG_CAL = 1 << 5
+FLAG_EPOCH = 1 << 6
+FLAG_NAMES = ("LATE", "QUEUE", "HITBUF", "CANDIDATES", "TABLE", "CAL", "EPOCH", "BIT7")
+
+COUNTER_NAMES = (
+    "LATE_HITS", "OUT_OF_WINDOW_HITS", "QUEUE_DROPS", "HITBUF_OVERFLOWS",
+    "FORCED_CLOSES", "CANDIDATE_OVERFLOWS", "QUEUE_PARITY_DROPS",
+    "PIPE_PARITY_DROPS", "CELL_PARITY_ERRORS", "VOTE_MISMATCHES",
+    "ECC_CORRECTED", "ECC_UNCORRECTABLE", "APPLIES", "APPLIES_REFUSED",
+    "RESYNCS", "WATCHDOG_RESYNCS", "FCMD_CORRECTED", "FCMD_DROPPED",
+    "ORBITS", "ORBIT_ERRORS",
+)
+COUNTER_BASE = 0x8100
+COUNTER_MAX = 0xFFFF
+
+# Bank layout
+BANK_BYTES = 0x4000
+MASK_BASE = 0x0000
+MASK_STRIDE = 64
+OFFSET_BASE = 0x0200
+OFFSET_STRIDE = 64
+Z_BASE = 0x0600
+THRESHOLD = 0x0610
+CLUSTER_WIDTH = 0x0611
+ROAD_WIDTH = 0x0612
+MIN_LAYERS = 0x0613
+QUAL_LAYERS = 0x0614
+QUAL_CHI2 = 0x0615
+COEF_BASE = 0x1000
+COEF_STRIDE = 16
+COEF_WIDTH = 40
+
+# Global registers
+GLOBAL_BASE = 0x8000
+GLOBAL_BYTES = 0x100
+ORBIT_LENGTH = 0x8004
+ORBIT_LENGTH_RESET = 3564
+GLOBAL_RESET = {
+    0x8000: 0x46,
+    0x8001: 0x53,
+    ORBIT_LENGTH: ORBIT_LENGTH_RESET & 0xFF,
+    ORBIT_LENGTH + 1: ORBIT_LENGTH_RESET >> 8,
+    0x800A: 0x01,
+}
+
+POPCOUNT = np.array([bin(value).count("1") for value in range(256)], dtype=np.int64)
+
+
+class ConfigError(Exception):
+    """A configuration file that cannot be used."""
+
+
+def signed(value, width):
+    """Interpret the low width bits of value as two's complement."""
+    value &= (1 << width) - 1
+    if value >> (width - 1):
+        value -= 1 << width
+    return value
+
+
+def saturate(value, width):
+    """Clamp value to the range of a signed width-bit number."""
+    high = (1 << (width - 1)) - 1
+    low = -(1 << (width - 1))
+    return max(low, min(high, value))
+
+
+class Config:
+    """Both configuration banks and the global registers of a test."""
+
+    def __init__(self):
+        self.banks = [bytearray(BANK_BYTES), bytearray(BANK_BYTES)]
+        self.registers = dict(GLOBAL_RESET)
+
+    @classmethod
+    def read(cls, path):
+        with open(path, encoding="ascii") as handle:
+            return cls.parse(handle, path)
+
+    @classmethod
+    def parse(cls, lines, name="config"):
+        config = cls()
+        for number, line in enumerate(lines, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            try:
+                if fields[0] == "B" and len(fields) == 4:
+                    config.set_bank_byte(int(fields[1], 16), int(fields[2], 16),
+                                         int(fields[3], 16))
+                elif fields[0] == "G" and len(fields) == 3:
+                    config.set_global_byte(int(fields[1], 16), int(fields[2], 16))
+                else:
+                    raise ConfigError("unknown record")
+            except (ValueError, ConfigError) as error:
+                raise ConfigError(f"{name}:{number}: {error}: {line.strip()}") from None
+        return config
+
+    def set_bank_byte(self, bank, offset, value):
+        if bank not in (0, 1) or not 0 <= offset < BANK_BYTES or not 0 <= value <= 0xFF:
+            raise ConfigError("bank byte out of range")
+        self.banks[bank][offset] = value
+
+    def set_global_byte(self, address, value):
+        if not GLOBAL_BASE <= address < GLOBAL_BASE + GLOBAL_BYTES or not 0 <= value <= 0xFF:
+            raise ConfigError("global byte out of range")
+        self.registers[address] = value
+
+    def register(self, address, size):
+        value = 0
+        for index in range(size):
+            value |= self.registers.get(address + index, 0) << (8 * index)
+        return value
+
+    def orbit_length(self):
+        value = self.register(ORBIT_LENGTH, 2) & 0xFFF
+        if value < MIN_ORBIT_LENGTH:
+            raise ConfigError(f"ORBIT_LENGTH {value} is below {MIN_ORBIT_LENGTH}")
+        return value
+
+
+class Bank:
+    """Decoded settings of one configuration bank."""
+
+    def __init__(self, build, data):
+        layers = build.layers
+
+        # Decode strip masks
+        mask_bytes = np.frombuffer(bytes(data[MASK_BASE:MASK_BASE + MASK_STRIDE * layers]),
+                                   dtype=np.uint8).reshape(layers, MASK_STRIDE)
+        bits = np.unpackbits(mask_bytes, axis=1, bitorder="little")
+        self.strip_mask = bits[:, :build.strips].astype(bool).tolist()
+
+        # Decode offsets
+        offsets = np.zeros((layers, build.slopes), dtype=np.int64)
+        for layer in range(layers):
+            for slope in range(build.slopes):
+                address = OFFSET_BASE + 2 * (OFFSET_STRIDE * layer + slope)
+                raw = data[address] | data[address + 1] << 8
+                offsets[layer, slope] = signed(raw, build.offset_width)
+        self.offsets = offsets
+        self.offset_list = offsets.tolist()
+
+        # Decode geometry and cuts
+        self.z_pos = [signed(data[Z_BASE + layer], 8) for layer in range(layers)]
+        self.threshold = data[THRESHOLD] & 0xF
+        self.cluster_width = max(1, data[CLUSTER_WIDTH] & 0xF)
+        self.road_width = data[ROAD_WIDTH]
+        self.min_layers = data[MIN_LAYERS] & 0xF
+        self.qual_layers = data[QUAL_LAYERS] & 0xF
+        self.qual_chi2 = data[QUAL_CHI2]
+
+        # Decode fit coefficients per layer mask
+        self.coefficients = []
+        for mask in range(1 << layers):
+            base = COEF_BASE + COEF_STRIDE * mask
+            entry = int.from_bytes(bytes(data[base:base + 15]), "little")
+            self.coefficients.append(tuple(
+                signed(entry >> (COEF_WIDTH * index), COEF_WIDTH) for index in range(3)))
+
+
+class Timer:
+    """Crossing ID and BCR count of every crossing since reset."""
+
+    def __init__(self, orbit_length):
+        self.orbit_length = orbit_length
+
+    def bcid(self, crossing):
+        return crossing % self.orbit_length
+
+    def bcr(self, crossing):
+        return 0
+
+    def lateness(self, crossing, bcid, bcr):
+        """Return the history depth at which the pair matches, or None."""
+        distance = (crossing - bcid) % self.orbit_length
+        if distance >= HISTORY_DEPTH or crossing - distance < 0:
+            return None
+        owner = crossing - distance
+        if self.bcid(owner) != bcid or self.bcr(owner) != bcr:
+            return None
+        return distance
+
+
+class Segment:
+    """One fitted segment and the hits it used."""
+
+    __slots__ = ("slope_bin", "intercept_bin", "mask", "quality", "chi2", "slope",
+                 "intercept", "hits")
+
+    def __init__(self, slope_bin, intercept_bin, mask, quality, chi2, slope,
+                 intercept, hits):
+        self.slope_bin = slope_bin
+        self.intercept_bin = intercept_bin
+        self.mask = mask
+        self.quality = quality
+        self.chi2 = chi2
+        self.slope = slope
+        self.intercept = intercept
+        self.hits = hits
+
+    def fields(self):
+        return {
+            "slope_bin": self.slope_bin,
+            "intercept_bin": self.intercept_bin,
+            "mask": self.mask,
+            "quality": self.quality,
+            "chi2": self.chi2,
+            "slope": self.slope,
+            "intercept": self.intercept,
+        }
+
+
+class Intake:
+    """Clusters of every crossing and the hit-intake counts of one reset."""
+
+    def __init__(self):
+        self.clusters = {}
+        self.late_crossings = set()
+        self.late_hits = 0
+        self.out_of_window_hits = 0
+        self.masked_hits = 0
+        self.early_transfers = 0
+        self.accepted_hits = 0
+
+
+class CrossingResult:
+    """Predicted outcome of one crossing."""
+
+    def __init__(self, crossing):
+        self.crossing = crossing
+        self.bcid = 0
+        self.epoch = 0
+        self.flags = 0
+        self.status = 0
+        self.clusters = 0
+        self.segments = []
+        self.candidates = []
+        self.candidate_overflow = False
+        self.hitbuf_overflows = 0
+        self.hit_buffer = None
+        self.predictable = True
+        self.words = None
+
+
+# Frame packing
+
+def pack_segment(build, fields):
+    value = 0
+    for name, width, _ in build.segment_fields:
+        value = (value << width) | (fields[name] & ((1 << width) - 1))
+    return value
+
+
+def unpack_segment(build, value):
+    fields = {}
+    shift = build.segment_width
+    for name, width, is_signed in build.segment_fields:
+        shift -= width
+        raw = (value >> shift) & ((1 << width) - 1)
+        fields[name] = signed(raw, width) if is_signed else raw
+    return fields
+
+
+def pack_block(build, segments):
+    block = 0
+    for index in range(build.segments):
+        value = pack_segment(build, segments[index]) if index < len(segments) else 0
+        block = (block << build.segment_width) | value
+    return block
+
+
+def frame_crc(build, words, status):
+    """Return the CRC of words 0 to 7, followed by the status in the large build."""
+    if build.name == "large":
+        data = b"".join(word.to_bytes(4, "big") for word in words[:8]) + status.to_bytes(2, "big")
+        return crc16(data)
+    return crc16_words(words[:8], build.link_width)
+
+
+def pack_frame(build, bcid, epoch, flags, status, segments):
+    """Return the nine link words of a frame."""
+    count = len(segments)
+    idle = 1 if count == 0 and flags == 0 else 0
+    block = pack_block(build, segments)
+    status = min(status, build.status_max)
+    if build.name == "large":
+        head = (1 << 31 | idle << 30 | (bcid & 0xFFF) << 18 | (epoch & 0xF) << 14
+                | count << 11 | (flags & 0xFF) << 3)
+        words = [head]
+        words += [(block >> (32 * (7 - word))) & 0xFFFFFFFF for word in range(1, 8)]
+        words.append(status << 16 | frame_crc(build, words, status))
+    else:
+        head = 1 << 15 | idle << 14 | (bcid & 0xFFF) << 2 | count
+        words = [head, (epoch & 0xF) << 12 | (flags & 0xFF) << 4 | status]
+        words += [(block >> (16 * (7 - word))) & 0xFFFF for word in range(2, 8)]
+        words.append(frame_crc(build, words, status))
+    return tuple(words)
+
+
+def alignment_frame(build):
+    if build.name == "large":
+        return tuple(0x3CA50000 | word << 12 | 0x5C3 for word in range(FRAME_WORDS))
+    return tuple(0x3000 | word << 8 | 0xA5 for word in range(FRAME_WORDS))
+
+
+def decode_frame(build, words):
+    """Split nine link words into their fields."""
+    if tuple(words) == alignment_frame(build):
+        return {"alignment": True}
+    frame = {"alignment": False}
+    if build.name == "large":
+        head = words[0]
+        frame["header"] = head >> 31 & 1
+        frame["idle"] = head >> 30 & 1
+        frame["bcid"] = head >> 18 & 0xFFF
+        frame["epoch"] = head >> 14 & 0xF
+        frame["count"] = head >> 11 & 0x7
+        frame["flags"] = head >> 3 & 0xFF
+        frame["reserved"] = head & 0x7
+        block = 0
+        for word in words[1:8]:
+            block = block << 32 | word
+        frame["status"] = words[8] >> 16 & 0xFFFF
+        frame["crc"] = words[8] & 0xFFFF
+    else:
+        head = words[0]
+        frame["header"] = head >> 15 & 1
+        frame["idle"] = head >> 14 & 1
+        frame["bcid"] = head >> 2 & 0xFFF
+        frame["count"] = head & 0x3
+        frame["epoch"] = words[1] >> 12 & 0xF
+        frame["flags"] = words[1] >> 4 & 0xFF
+        frame["status"] = words[1] & 0xF
+        frame["reserved"] = 0
+        block = 0
+        for word in words[2:8]:
+            block = block << 16 | word
+        frame["crc"] = words[8] & 0xFFFF
+    frame["crc_expected"] = frame_crc(build, words, frame["status"])
+    frame["block"] = block
+    frame["segments"] = []
+    for index in range(build.segments):
+        shift = build.segment_width * (build.segments - 1 - index)
+        value = (block >> shift) & ((1 << build.segment_width) - 1)
+        frame["segments"].append(unpack_segment(build, value))
+    return frame
+
+
+def format_flags(flags):
+    names = [FLAG_NAMES[bit] for bit in range(8) if flags >> bit & 1]
+    return "|".join(names) if names else "-"
+
+
+def describe_frame(build, words):
+    """Return a one-frame field decode as text lines."""
+    frame = decode_frame(build, words)
+    if frame["alignment"]:
+        return ["alignment frame"]
+    lines = [
+        f"header={frame['header']} idle={frame['idle']} bcid={frame['bcid']} "
+        f"epoch={frame['epoch']} count={frame['count']} flags={format_flags(frame['flags'])} "
+        f"status={frame['status']} crc={frame['crc']:04x}"
+        f"{'' if frame['crc'] == frame['crc_expected'] else ' (bad, expected %04x)' % frame['crc_expected']}"
+    ]
+    for index, fields in enumerate(frame["segments"]):
+        if index >= frame["count"] and not any(fields.values()):
+            continue
+        lines.append(
+            f"segment {index}: slope_bin={fields['slope_bin']} intercept_bin={fields['intercept_bin']} "
+            f"mask={fields['mask']:x} quality={fields['quality']} chi2={fields['chi2']} "
+            f"slope={fields['slope']} intercept={fields['intercept']}")
+    return lines
+
+
+class Model:
+    """Reference model of one build with one configuration."""
+
+    def __init__(self, build, config):
+        self.build = build
+        self.config = config
+        self.timer = Timer(config.orbit_length())
+        self.bank = Bank(build, config.banks[0])
+        self.epoch = 0
+        self.idle_cache = {}
+        self.vote_cache = {}
+
+    # Hit intake
+
+    def intake(self, hits):
+        """Build the clusters of every crossing from hits in transfer order.
+
+        Each hit is (crossing, layer, strip, bcid, bcr), crossing being the
+        one in which it was transferred.
+        """
+        result = Intake()
+        clusters = result.clusters
+        strip_mask = self.bank.strip_mask
+        width = self.bank.cluster_width
+        timer = self.timer
+        open_clusters = [None] * self.build.layers
+
+        for crossing, layer, strip, bcid, bcr in hits:
+            if crossing < FIRST_LIVE:
+                result.early_transfers += 1
+
+            # Match the crossing history
+            lateness = timer.lateness(crossing, bcid, bcr)
+            if lateness is None:
+                result.out_of_window_hits += 1
+                continue
+            # Count a late hit of a crossing before the first live one as out of
+            # window, because that crossing never had a window to be late for.
+            owner = crossing - lateness
+            if owner < FIRST_LIVE:
+                result.out_of_window_hits += 1
+                continue
+            if lateness >= LATE_LATENESS:
+                result.late_hits += 1
+                result.late_crossings.add(owner)
+                continue
+
+            # Apply the strip mask
+            if strip_mask[layer][strip]:
+                result.masked_hits += 1
+                continue
+            result.accepted_hits += 1
+
+            # Extend or replace the open cluster
+            current = open_clusters[layer]
+            if (current is not None and current[0] == owner and strip == current[2] + 1
+                    and current[2] - current[1] + 1 < width):
+                current[2] = strip
+                continue
+            if current is not None:
+                clusters.setdefault(current[0], []).append((layer, (current[1] + current[2]) * 4))
+            open_clusters[layer] = [owner, strip, strip]
+
+        # Close every window. Emitting at the end gives the same clusters as
+        # closing crossing n at n + 7, because no hit of n is accepted later.
+        for layer, current in enumerate(open_clusters):
+            if current is not None:
+                clusters.setdefault(current[0], []).append((layer, (current[1] + current[2]) * 4))
+        return result
+
+    # Segment finding
+
+    def vote(self, batch):
+        """Return {crossing: [(slope, bin, mask, count), ...]} of the cells at threshold.
+
+        The batch is a list of (crossing, clusters). Every crossing in it gets
+        an entry, empty when no cell reaches the threshold.
+        """
+        bins = self.build.bins
+        cells_per_crossing = self.build.slopes * bins
+        result = {crossing: [] for crossing, _ in batch}
+        if not batch:
+            return result
+        owners = np.concatenate([np.full(len(clusters), index, dtype=np.int64)
+                                 for index, (_, clusters) in enumerate(batch)])
+        layers = np.fromiter((cluster[0] for _, clusters in batch for cluster in clusters),
+                             dtype=np.int64, count=len(owners))
+        centroids = np.fromiter((cluster[1] for _, clusters in batch for cluster in clusters),
+                                dtype=np.int64, count=len(owners))
+
+        # Vote every cluster in every slope bin
+        difference = centroids[:, None] - self.bank.offsets[layers]
+        valid = (difference >= 0) & (difference < BIN_WIDTH * bins)
+        rows, slopes = np.nonzero(valid)
+        keys = (owners[rows] * cells_per_crossing + slopes * bins
+                + difference[rows, slopes] // BIN_WIDTH)
+        if not len(keys):
+            return result
+
+        # Merge the votes of each cell
+        order = np.argsort(keys, kind="stable")
+        keys = keys[order]
+        bits = np.left_shift(1, layers[rows])[order]
+        starts = np.flatnonzero(np.concatenate(([True], keys[1:] != keys[:-1])))
+        masks = np.bitwise_or.reduceat(bits, starts)
+        counts = np.minimum(np.diff(np.append(starts, len(keys))), COUNT_MAX)
+        cells = keys[starts]
+
+        # Keep the cells at threshold
+        above = POPCOUNT[masks] >= self.bank.threshold
+        crossings = (cells[above] // cells_per_crossing).tolist()
+        local = cells[above] % cells_per_crossing
+        for index, slope, intercept_bin, mask, count in zip(
+                crossings, (local // bins).tolist(), (local % bins).tolist(),
+                masks[above].tolist(), counts[above].tolist()):
+            result[batch[index][0]].append((slope, intercept_bin, mask, count))
+        return result
+
+    def prepare(self, intake, crossings, chunk=4096):
+        """Vote the given crossings in batches ahead of crossing()."""
+        batch = [(crossing, intake.clusters[crossing]) for crossing in sorted(crossings)
+                 if intake.clusters.get(crossing)]
+        for start in range(0, len(batch), chunk):
+            self.vote_cache.update(self.vote(batch[start:start + chunk]))
+
+    def select_candidates(self, cells):
+        """Return the surviving candidates in rank order and the overflow flag.
+
+        Each cell is (slope, bin, mask, count).
+        """
+        threshold = self.bank.threshold
+        ranked = []
+        for slope, intercept_bin, mask, count in cells:
+            layers = bin(mask).count("1")
+            if layers >= threshold and count > 0:
+                ranked.append((-layers, -count, slope, intercept_bin, mask))
+        ranked.sort()
+
+        # Keep two per slope bin
+        kept = []
+        per_slope = {}
+        for entry in ranked:
+            slope = entry[2]
+            if per_slope.get(slope, 0) < 2:
+                per_slope[slope] = per_slope.get(slope, 0) + 1
+                kept.append(entry)
+
+        # Remove ghosts of higher-ranked neighbours
+        position = {(entry[2], entry[3]): index for index, entry in enumerate(kept)}
+        survivors = []
+        for index, entry in enumerate(kept):
+            ghost = False
+            for slope in (entry[2] - 1, entry[2], entry[2] + 1):
+                for intercept_bin in (entry[3] - 1, entry[3], entry[3] + 1):
+                    other = position.get((slope, intercept_bin))
+                    if other is not None and other < index:
+                        ghost = True
+            if not ghost:
+                survivors.append((entry[2], entry[3], entry[4], -entry[1]))
+        overflow = len(survivors) > self.build.segments
+        return survivors[:self.build.segments], overflow
+
+    def choose_hits(self, slope, intercept_bin, hit_buffer):
+        """Return {layer: centroid} of the nearest hit per layer in the road."""
+        centre = BIN_WIDTH * intercept_bin + BIN_WIDTH // 2
+        road_width = self.bank.road_width
+        chosen = {}
+        for layer in range(self.build.layers):
+            road = centre + self.bank.offset_list[layer][slope]
+            best = None
+            best_distance = None
+            for centroid in hit_buffer[layer]:
+                distance = abs(centroid - road)
+                if distance > road_width:
+                    continue
+                if (best is None or distance < best_distance
+                        or (distance == best_distance and centroid < best)):
+                    best = centroid
+                    best_distance = distance
+            if best is not None:
+                chosen[layer] = best
+        return chosen
+
+    def fit(self, slope_bin, intercept_bin, chosen):
+        """Return the segment of a candidate from its chosen hits, or None."""
+        bank = self.bank
+        count = len(chosen)
+        if count < bank.min_layers:
+            return None
+        centre = BIN_WIDTH * intercept_bin + BIN_WIDTH // 2
+        mask = 0
+        sum_v = 0
+        sum_zv = 0
+        residuals = []
+        for layer, centroid in chosen.items():
+            mask |= 1 << layer
+            v = centroid - centre
+            z = bank.z_pos[layer]
+            sum_v += v
+            sum_zv += z * v
+            residuals.append((v, z))
+
+        # Apply the mask coefficients
+        coef_a, coef_b, coef_c = bank.coefficients[mask]
+        slope_product = coef_a * sum_zv + coef_b * sum_v
+        intercept_product = coef_b * sum_zv + coef_c * sum_v
+        slope = saturate((slope_product + (1 << 21)) >> 22, SLOPE_WIDTH)
+        offset = (intercept_product + (1 << 27)) >> 28
+        intercept = saturate(offset + centre, self.build.intercept_width)
+
+        # Sum squared residuals
+        total = 0
+        for v, z in residuals:
+            error = 64 * v - (64 * offset + slope * z)
+            total += error * error
+        chi2 = min(self.build.chi2_max, total >> 14)
+
+        quality = (2 if count >= bank.qual_layers else 0) | (1 if chi2 <= bank.qual_chi2 else 0)
+        return Segment(slope_bin, intercept_bin, mask, quality, chi2, slope, intercept, chosen)
+
+    # Frames
+
+    def crossing(self, number, intake):
+        """Predict the frame and counts of one live crossing."""
+        build = self.build
+        result = CrossingResult(number)
+        result.bcid = self.timer.bcid(number)
+        result.epoch = self.epoch
+        clusters = intake.clusters.get(number, ())
+        flags = FLAG_LATE if number in intake.late_crossings else 0
+
+        # Send an idle frame for an empty crossing
+        if not clusters:
+            key = (result.bcid, flags)
+            words = self.idle_cache.get(key)
+            if words is None:
+                words = pack_frame(build, result.bcid, result.epoch, flags, 0, [])
+                self.idle_cache[key] = words
+            result.flags = flags
+            result.words = words
+            result.hit_buffer = [[] for _ in range(build.layers)]
+            return result
+
+        # Fill the hit buffer
+        hit_buffer = [[] for _ in range(build.layers)]
+        for layer, centroid in clusters:
+            if len(hit_buffer[layer]) < build.hb_slots:
+                hit_buffer[layer].append(centroid)
+            else:
+                result.hitbuf_overflows += 1
+        if result.hitbuf_overflows:
+            flags |= FLAG_HITBUF
+            result.predictable = False
+        result.hit_buffer = hit_buffer
+
+        # Vote and collect
+        cells = self.vote_cache.pop(number, None)
+        if cells is None:
+            cells = self.vote([(number, clusters)])[number]
+        result.candidates, result.candidate_overflow = self.select_candidates(cells)
+        if result.candidate_overflow:
+            flags |= FLAG_CANDIDATES
+
+        # Fit in rank order
+        for slope_bin, intercept_bin, _, _ in result.candidates:
+            chosen = self.choose_hits(slope_bin, intercept_bin, hit_buffer)
+            segment = self.fit(slope_bin, intercept_bin, chosen)
+            if segment is not None:
+                result.segments.append(segment)
+
+        result.flags = flags
+        result.clusters = len(clusters)
+        result.status = min(len(clusters), build.status_max)
+        result.words = pack_frame(build, result.bcid, result.epoch, flags, result.status,
+                                  [segment.fields() for segment in result.segments])
+        return result

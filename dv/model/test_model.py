@@ -1,0 +1,342 @@
+#!/usr/bin/env python3
+"""Reference model self-test."""
+
+import os
+import random
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+
+import msf_model as msf  # noqa: E402
+from msf_crc import crc16  # noqa: E402
+
+REPO = os.path.dirname(os.path.dirname(HERE))
+BUILD_DIR = os.path.join(REPO, "build", "model")
+
+failures = []
+
+
+def check(name, seen, expected):
+    if seen == expected:
+        print(f"test: {name}: ok")
+    else:
+        print(f"test: {name}: got {seen!r}, expected {expected!r}")
+        failures.append(name)
+
+
+def bitwise_crc(words, width):
+    crc = 0xFFFF
+    for word in words:
+        for bit in range(width - 1, -1, -1):
+            feedback = (crc >> 15 ^ word >> bit) & 1
+            crc = (crc << 1) & 0xFFFF
+            if feedback:
+                crc ^= 0x1021
+    return crc
+
+
+def make_config(build, z_pos, cuts, coefficients=None, masked=(), orbit_length=None):
+    config = msf.Config()
+    for layer, z in enumerate(z_pos):
+        config.set_bank_byte(0, msf.Z_BASE + layer, z & 0xFF)
+    for offset, value in cuts.items():
+        config.set_bank_byte(0, offset, value)
+    for mask, values in (coefficients or {}).items():
+        packed = 0
+        for index, value in enumerate(values):
+            packed |= (value & ((1 << 40) - 1)) << (40 * index)
+        for byte in range(15):
+            config.set_bank_byte(0, msf.COEF_BASE + 16 * mask + byte, packed >> (8 * byte) & 0xFF)
+    for layer, strip in masked:
+        address = msf.MASK_BASE + 64 * layer + strip // 8
+        config.banks[0][address] |= 1 << (strip % 8)
+    if orbit_length is not None:
+        config.set_global_byte(msf.ORBIT_LENGTH, orbit_length & 0xFF)
+        config.set_global_byte(msf.ORBIT_LENGTH + 1, orbit_length >> 8)
+    return config
+
+
+CUTS = {
+    msf.THRESHOLD: 3,
+    msf.CLUSTER_WIDTH: 3,
+    msf.ROAD_WIDTH: 20,
+    msf.MIN_LAYERS: 3,
+    msf.QUAL_LAYERS: 4,
+    msf.QUAL_CHI2: 10,
+}
+
+
+def test_crc():
+    check("crc check value", crc16(b"123456789"), 0x29B1)
+    words = [0x8191, 0x0004, 0x033F, 0x8313, 0x4328, 0, 0, 0]
+    check("crc table against bitwise", crc16(b"".join(w.to_bytes(2, "big") for w in words)),
+          bitwise_crc(words, 16))
+
+
+def test_alignment():
+    large = msf.alignment_frame(msf.BUILDS["large"])
+    small = msf.alignment_frame(msf.BUILDS["small"])
+    check("alignment large word 0", large[0], 0x3CA505C3)
+    check("alignment large word 8", large[8], 0x3CA585C3)
+    check("alignment small word 0", small[0], 0x30A5)
+    check("alignment small word 8", small[8], 0x38A5)
+    check("alignment top bit clear", [w >> 31 for w in large] + [w >> 15 for w in small], [0] * 18)
+
+
+def test_small_frame():
+    build = msf.BUILDS["small"]
+    coefficients = {0xF: (13421773, 0, 67108864)}
+    model = msf.Model(build, make_config(build, [-3, -1, 1, 3], CUTS, coefficients))
+
+    # One track on four layers of crossing 100
+    hits = [(100, 0, 100, 100, 0), (100, 1, 101, 100, 0), (100, 2, 101, 100, 0),
+            (100, 3, 102, 100, 0)]
+    intake = model.intake(hits)
+    result = model.crossing(100, intake)
+    segments = [(s.slope_bin, s.intercept_bin, s.mask, s.quality, s.chi2, s.slope, s.intercept)
+                for s in result.segments]
+    check("small frame candidates", [c[:2] for c in result.candidates], [(0, 25)])
+    check("small frame segment", segments, [(0, 25, 0xF, 3, 3, 154, 808)])
+    words = [0x8191, 0x0004, 0x033F, 0x8313, 0x4328, 0x0000, 0x0000, 0x0000]
+    words.append(bitwise_crc(words, 16))
+    check("small frame words", list(result.words), words)
+
+    # Idle frame of an empty crossing
+    idle = model.crossing(101, intake)
+    words = [0x8000 | 0x4000 | 101 << 2, 0, 0, 0, 0, 0, 0, 0]
+    words.append(bitwise_crc(words, 16))
+    check("small idle frame", list(idle.words), words)
+
+
+def test_clusters():
+    build = msf.BUILDS["large"]
+    model = msf.Model(build, make_config(build, [0] * 8, CUTS, masked=[(3, 71)]))
+    hits = [
+        (100, 0, 10, 100, 0), (100, 0, 11, 100, 0),
+        (100, 1, 300, 100, 0),
+        (100, 0, 12, 100, 0), (100, 0, 13, 100, 0),
+        (100, 2, 50, 100, 0), (100, 2, 51, 99, 0), (100, 2, 51, 100, 0),
+        (100, 3, 70, 100, 0), (100, 3, 71, 100, 0), (100, 3, 72, 100, 0),
+        (100, 4, 20, 100, 0), (100, 4, 19, 100, 0),
+        (100, 5, 40, 100, 0), (100, 5, 40, 100, 0),
+    ]
+    intake = model.intake(hits)
+    check("clusters crossing 100", sorted(intake.clusters[100]),
+          sorted([(0, 88), (0, 104), (1, 2400), (2, 400), (2, 408), (3, 560), (3, 576),
+                  (4, 160), (4, 152), (5, 320), (5, 320)]))
+    check("clusters crossing 99", intake.clusters[99], [(2, 408)])
+    check("masked hits", intake.masked_hits, 1)
+
+    # Width 0 acts as 1
+    cuts = dict(CUTS)
+    cuts[msf.CLUSTER_WIDTH] = 0
+    model = msf.Model(build, make_config(build, [0] * 8, cuts))
+    intake = model.intake([(100, 0, 10, 100, 0), (100, 0, 11, 100, 0)])
+    check("cluster width 0", intake.clusters[100], [(0, 80), (0, 88)])
+
+    # Saturate the count with duplicate clusters
+    model = msf.Model(build, make_config(build, [0] * 8, CUTS))
+    hits = [(100, 0, 30, 100, 0)] * 9 + [(100, 1, 30, 100, 0), (100, 2, 30, 100, 0)]
+    intake = model.intake(hits)
+    cells = model.vote([(100, intake.clusters[100])])[100]
+    check("saturated cells", sorted(set((cell[1], cell[2], cell[3]) for cell in cells)), [(7, 7, 7)])
+    check("saturated slopes", len(cells), build.slopes)
+
+
+def test_lateness():
+    build = msf.BUILDS["large"]
+    model = msf.Model(build, make_config(build, [0] * 8, CUTS))
+    timer = model.timer
+    check("lateness 6", timer.lateness(100, 94, 0), 6)
+    check("lateness 7", timer.lateness(100, 93, 0), 7)
+    check("lateness 8 unmatched", timer.lateness(100, 92, 0), None)
+    check("future crossing unmatched", timer.lateness(100, 101, 0), None)
+    check("wrong bcr unmatched", timer.lateness(100, 100, 1), None)
+
+    hits = [
+        (100, 0, 5, 94, 0),
+        (100, 0, 9, 93, 0),
+        (100, 0, 9, 101, 0),
+        (66, 0, 9, 60, 0),
+        (70, 0, 9, 63, 0),
+        (71, 0, 9, 64, 0),
+    ]
+    intake = model.intake(hits)
+    check("lateness 6 cluster", intake.clusters.get(94), [(0, 40)])
+    check("late hits", intake.late_hits, 2)
+    check("out of window hits", intake.out_of_window_hits, 3)
+    check("late crossings", sorted(intake.late_crossings), [64, 93])
+    words = [0x81740008, 0, 0, 0, 0, 0, 0, 0]
+    value = 0
+    for word in words:
+        value = value << 32 | word
+    words.append(bitwise_crc([value << 16], 272))
+    check("late frame words", list(model.crossing(93, intake).words), words)
+
+    # Wrap at a short orbit
+    model = msf.Model(build, make_config(build, [0] * 8, CUTS, orbit_length=16))
+    check("orbit wrap bcid", model.timer.bcid(100), 4)
+    check("orbit wrap lateness", model.timer.lateness(100, 15, 0), 5)
+    check("orbit wrap bcid above orbit", model.timer.lateness(100, 20, 0), None)
+
+
+def test_candidates():
+    build = msf.BUILDS["large"]
+    model = msf.Model(build, make_config(build, [0] * 8, CUTS))
+    cells = [
+        (5, 30, 0x1F, 5),
+        (5, 11, 0x0F, 5),
+        (5, 10, 0x0F, 4),
+        (6, 12, 0x0F, 6),
+        (6, 40, 0x07, 3),
+        (7, 41, 0x07, 7),
+        (20, 0, 0x03, 7),
+        (30, 5, 0x07, 3),
+        (31, 50, 0x07, 3),
+    ]
+    survivors, overflow = model.select_candidates(cells)
+    check("candidates after ghosts", survivors,
+          [(5, 30, 0x1F, 5), (6, 12, 0x0F, 6), (7, 41, 0x07, 7), (30, 5, 0x07, 3)])
+    check("candidates overflow", overflow, True)
+
+
+def test_vote_random():
+    build = msf.BUILDS["large"]
+    generator = random.Random(5)
+    config = make_config(build, [0] * 8, CUTS)
+    for layer in range(build.layers):
+        for slope in range(build.slopes):
+            value = generator.randrange(-600, 600) & 0x1FFF
+            config.set_bank_byte(0, msf.OFFSET_BASE + 2 * (64 * layer + slope), value & 0xFF)
+            config.set_bank_byte(0, msf.OFFSET_BASE + 2 * (64 * layer + slope) + 1, value >> 8)
+    model = msf.Model(build, config)
+
+    # Vote by plain loops
+    batch = []
+    expected = {}
+    for crossing in range(64, 264):
+        clusters = [(generator.randrange(8), 4 * generator.randrange(1024))
+                    for _ in range(generator.randrange(0, 30))]
+        cells = {}
+        for layer, centroid in clusters:
+            for slope in range(build.slopes):
+                difference = centroid - model.bank.offset_list[layer][slope]
+                if 0 <= difference < 32 * build.bins:
+                    mask, count = cells.get((slope, difference // 32), (0, 0))
+                    cells[(slope, difference // 32)] = (mask | 1 << layer, min(7, count + 1))
+        expected[crossing] = sorted((key[0], key[1], value[0], value[1])
+                                    for key, value in cells.items()
+                                    if bin(value[0]).count("1") >= CUTS[msf.THRESHOLD])
+        batch.append((crossing, clusters))
+    seen = {crossing: sorted(cells) for crossing, cells in model.vote(batch).items()}
+    check("batch vote against loops", seen, expected)
+
+
+def test_fit():
+    build = msf.BUILDS["small"]
+    coefficients = {0x7: (33554432, -67108864, 223696213)}
+    model = msf.Model(build, make_config(build, [0, 2, 4, 6], CUTS, coefficients))
+    segment = model.fit(3, 10, {0: 336, 1: 344, 2: 352})
+    check("tiny fit", (segment.mask, segment.slope, segment.intercept, segment.chi2, segment.quality),
+          (0x7, 256, 336, 0, 1))
+    check("fit below min layers", model.fit(3, 10, {0: 336, 1: 344}), None)
+    check("slope saturation", (msf.saturate(5000, 11), msf.saturate(-5000, 11)), (1023, -1024))
+
+    # Nearest hit with the lower centroid on a tie
+    chosen = model.choose_hits(3, 10, [[326, 346], [300, 352], [], []])
+    check("road tie and width", chosen, {0: 326, 1: 352})
+
+
+def run_checker(name, config_lines, log_lines):
+    config_path = os.path.join(BUILD_DIR, f"{name}.cfg")
+    log_path = os.path.join(BUILD_DIR, f"{name}.log")
+    with open(config_path, "w", encoding="ascii") as handle:
+        handle.write("\n".join(config_lines) + "\n")
+    with open(log_path, "w", encoding="ascii") as handle:
+        handle.write("\n".join(log_lines) + "\n")
+    process = subprocess.run(
+        [sys.executable, os.path.join(HERE, "msf_check.py"), "--build", "small",
+         "--config", config_path, "--log", log_path],
+        capture_output=True, text=True, check=False)
+    last = process.stdout.strip().splitlines()[-1] if process.stdout.strip() else ""
+    return process.returncode, last
+
+
+def test_checker():
+    os.makedirs(BUILD_DIR, exist_ok=True)
+    build = msf.BUILDS["small"]
+    config_lines = ["B 0 600 fd", "B 0 601 ff", "B 0 602 1", "B 0 603 3"]
+    config_lines += [f"B 0 {offset:x} {value:x}" for offset, value in CUTS.items()]
+    packed = 13421773 | 67108864 << 80
+    config_lines += [f"B 0 {0x10f0 + byte:x} {packed >> (8 * byte) & 0xFF:x}" for byte in range(15)]
+
+    # Write a log with one track in crossing 100
+    alignment = " ".join(f"{word:x}" for word in msf.alignment_frame(build))
+    log = ["R"] + [f"F {slot} {alignment}" for slot in range(msf.FIRST_LIVE_SLOT)]
+    hits = [(100, 0, 0, 100), (100, 0, 1, 101), (100, 1, 0, 101), (100, 1, 1, 102)]
+    model = msf.Model(build, msf.Config.parse(config_lines))
+    intake = model.intake([(x, 2 * p + l, s, 100, 0) for x, p, l, s in hits])
+    for slot in range(msf.FIRST_LIVE_SLOT, 130):
+        if slot == 100:
+            log += [f"H {x} {p} {l} {s:x} 64 0" for x, p, l, s in hits]
+            log.append("T 100 808.0 2.4 f")
+        words = model.crossing(slot - msf.LATENCY, intake).words
+        log.append(f"F {slot} " + " ".join(f"{word:x}" for word in words))
+    log += [f"N {counter} 0" for counter in range(6)] + ["C fit", "C efficiency"]
+
+    check("checker passes", run_checker("pass", config_lines, log), (0, "PASS"))
+    bad = list(log)
+    index = next(i for i, line in enumerate(bad) if line.startswith("F 114 "))
+    fields = bad[index].split()
+    fields[4] = f"{int(fields[4], 16) ^ 1:x}"
+    bad[index] = " ".join(fields)
+    code, last = run_checker("word", config_lines, bad)
+    check("checker catches a word", (code, last.startswith("FAIL")), (1, True))
+    bad = [line for line in log if not line.startswith("F 90 ")]
+    code, last = run_checker("slot", config_lines, bad)
+    check("checker catches a missing slot", (code, last.startswith("FAIL")), (1, True))
+    bad = [line if line != "N 0 0" else "N 0 1" for line in log]
+    code, last = run_checker("counter", config_lines, bad)
+    check("checker catches a counter", (code, last.startswith("FAIL")), (1, True))
+    bad = [line for line in log if line != "N 3 0"]
+    code, last = run_checker("missing", config_lines, bad)
+    check("checker needs every predicted counter", (code, last.startswith("FAIL")), (1, True))
+
+    # Drop a cluster of crossing 100 in a test without frame comparison
+    noframes = [line for line in log if not line.startswith("C ")] + ["C noframes"]
+    index = next(i for i, line in enumerate(noframes) if line.startswith("F 114 "))
+    words = [int(field, 16) for field in noframes[index].split()[2:]]
+    words[1] = words[1] | msf.FLAG_QUEUE << 4
+    words[1] -= 1
+    words[8] = bitwise_crc(words[:8], 16)
+    noframes[index] = "F 114 " + " ".join(f"{word:x}" for word in words)
+    counted = [line.replace("N 2 0", "N 2 1").replace("N 4 0", "N 4 1") for line in noframes]
+    check("noframes with counted drop", run_checker("noframes", config_lines, counted), (0, "PASS"))
+    code, last = run_checker("uncounted", config_lines, noframes)
+    check("noframes catches an uncounted drop", (code, last.startswith("FAIL")), (1, True))
+
+    bad = log + ["X 1"]
+    code, last = run_checker("record", config_lines, bad)
+    check("checker rejects an unknown record", (code, last.startswith("FAIL")), (1, True))
+
+
+def main():
+    for test in (test_crc, test_alignment, test_small_frame, test_clusters, test_lateness,
+                 test_candidates, test_vote_random, test_fit, test_checker):
+        print(f"test: {test.__name__}")
+        try:
+            test()
+        except Exception as error:  # noqa: BLE001
+            print(f"test: {test.__name__}: raised {type(error).__name__}: {error}")
+            failures.append(test.__name__)
+    if failures:
+        print(f"FAIL {len(failures)} checks: {', '.join(failures)}")
+        return 1
+    print("PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
