@@ -1,0 +1,168 @@
+#!/usr/bin/env python3
+"""Top-level test configuration generator."""
+
+import argparse
+import random
+import sys
+from fractions import Fraction
+
+BUILDS = {
+    "large": {"layers": 8, "strips": 512, "slopes": 64, "bins": 128, "offset_w": 13},
+    "small": {"layers": 4, "strips": 256, "slopes": 32, "bins": 64, "offset_w": 12},
+}
+
+TESTS = (
+    "random",
+    "same_cell",
+    "lateness",
+    "saturation",
+    "orbit_wrap",
+    "reset_mid",
+    "burst",
+    "flood",
+    "bin_edge",
+    "loss",
+    "efficiency",
+)
+
+# Bank layout offsets
+MASK_BASE = 0x0000
+MASK_STRIDE = 64
+OFFSET_BASE = 0x0200
+Z_BASE = 0x0600
+THRESHOLD = 0x0610
+CLUSTER_WIDTH = 0x0611
+ROAD_WIDTH = 0x0612
+MIN_LAYERS = 0x0613
+QUAL_LAYERS = 0x0614
+QUAL_CHI2 = 0x0615
+COEF_BASE = 0x1000
+COEF_STRIDE = 16
+
+# Global registers
+ORBIT_LENGTH = 0x8004
+SHORT_ORBIT = 16
+
+SLOPE_LIMIT = 8  # 1/8 strips per z unit at 45 degrees
+PITCH_Z = 32
+
+
+def round_half_away(value):
+    """Round a Fraction to the nearest integer, halves away from zero."""
+    if value >= 0:
+        return int(value + Fraction(1, 2))
+    return -int(-value + Fraction(1, 2))
+
+
+def z_positions(layers):
+    first = -PITCH_Z * (layers - 1) // 2
+    return [first + PITCH_Z * layer for layer in range(layers)]
+
+
+def slope_centre(slope_bin, slopes):
+    width = Fraction(2 * SLOPE_LIMIT, slopes)
+    return -SLOPE_LIMIT + width * slope_bin + width / 2
+
+
+def coefficients(mask, z_pos):
+    chosen = [z for layer, z in enumerate(z_pos) if mask >> layer & 1]
+    count = len(chosen)
+    sum_z = sum(chosen)
+    sum_zz = sum(z * z for z in chosen)
+    det = count * sum_zz - sum_z * sum_z
+    if det == 0:
+        return 0, 0, 0
+    scale = 1 << 28
+    return (
+        round_half_away(Fraction(scale * count, det)),
+        round_half_away(Fraction(-scale * sum_z, det)),
+        round_half_away(Fraction(scale * sum_zz, det)),
+    )
+
+
+def cuts(build, test):
+    large = build == "large"
+    values = {
+        THRESHOLD: 3 if large else 2,
+        CLUSTER_WIDTH: 3,
+        ROAD_WIDTH: 48 if large else 64,
+        MIN_LAYERS: 4 if large else 3,
+        QUAL_LAYERS: 6 if large else 4,
+        QUAL_CHI2: 40,
+    }
+    if test == "saturation":
+        values[THRESHOLD] = 2
+        values[MIN_LAYERS] = 2
+    return values
+
+
+def generate(build, test, seed):
+    params = BUILDS[build]
+    layers = params["layers"]
+    slopes = params["slopes"]
+    rng = random.Random(seed * 7919 + TESTS.index(test))
+    bank = {}
+
+    # Write geometry
+    z_pos = z_positions(layers)
+    for layer, z in enumerate(z_pos):
+        bank[Z_BASE + layer] = z & 0xFF
+
+    # Write offsets at slope bin centres
+    offset_mask = (1 << params["offset_w"]) - 1
+    for layer, z in enumerate(z_pos):
+        for slope_bin in range(slopes):
+            value = round_half_away(slope_centre(slope_bin, slopes) * z) & offset_mask
+            address = OFFSET_BASE + 2 * (64 * layer + slope_bin)
+            bank[address] = value & 0xFF
+            bank[address + 1] = value >> 8
+
+    # Write cuts
+    bank.update(cuts(build, test))
+
+    # Write coefficients per layer mask
+    for mask in range(1 << layers):
+        packed = 0
+        for index, coef in enumerate(coefficients(mask, z_pos)):
+            packed |= (coef & ((1 << 40) - 1)) << (40 * index)
+        for byte in range(15):
+            bank[COEF_BASE + COEF_STRIDE * mask + byte] = packed >> (8 * byte) & 0xFF
+
+    # Mask a few strips in the random test
+    if test == "random":
+        for layer in range(layers):
+            for _ in range(2):
+                strip = rng.randrange(params["strips"])
+                address = MASK_BASE + MASK_STRIDE * layer + strip // 8
+                bank[address] = bank.get(address, 0) | 1 << (strip % 8)
+
+    globals_ = {}
+    if test == "orbit_wrap":
+        globals_[ORBIT_LENGTH] = SHORT_ORBIT & 0xFF
+        globals_[ORBIT_LENGTH + 1] = SHORT_ORBIT >> 8
+
+    return bank, globals_
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", choices=sorted(BUILDS), required=True)
+    parser.add_argument("--test", choices=TESTS, required=True)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    print(f"config: {args.build} {args.test} seed {args.seed}")
+    bank, globals_ = generate(args.build, args.test, args.seed)
+    with open(args.out, "w", encoding="ascii") as out:
+        for address in sorted(bank):
+            if bank[address]:
+                out.write(f"B 0 {address:x} {bank[address]:x}\n")
+        for address in sorted(globals_):
+            out.write(f"G {address:x} {globals_[address]:x}\n")
+    print(f"config: wrote {args.out}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

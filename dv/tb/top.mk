@@ -1,0 +1,76 @@
+# Medway-SF top-level tests
+
+TOP_BUILDS := large small
+TOP_SOURCES := $(wildcard rtl/*.v) $(wildcard rtl/*.vh) $(wildcard rtl/*.f) \
+               $(wildcard dv/tb/*.sv) $(wildcard dv/checkers/*.sv) dv/tb/tb_files.f
+TOP_PARAMS_large :=
+TOP_PARAMS_small := $(SMALL_PARAMS)
+
+# Short runs in make test, as build:test:seed
+TOP_TESTS := \
+  large:random:1 large:random:2 small:random:1 small:random:2 \
+  large:same_cell:1 small:same_cell:1 \
+  large:lateness:1 small:lateness:1 \
+  large:saturation:1 small:saturation:1 \
+  large:orbit_wrap:1 small:orbit_wrap:1 \
+  large:reset_mid:1 small:reset_mid:1 \
+  large:burst:1 small:burst:1 \
+  large:flood:1 small:flood:1 \
+  large:bin_edge:1 small:bin_edge:1 \
+  large:loss:1 \
+  large:efficiency:1 small:efficiency:1
+
+# Full-size runs, as build:test:seed:crossings
+TOP_LOSS_TESTS := large:loss:1:100000
+TOP_EFFICIENCY_TESTS := large:efficiency:1:20000 small:efficiency:1:20000
+
+.PHONY: test-top loss efficiency
+
+# Build the testbench once per build
+define TOP_BUILD_RULE
+$(BUILD)/top_$(1)/Vtb_top: $(TOP_SOURCES)
+	@mkdir -p $$(dir $$@)
+	@echo "top: build $(1)"
+	@$(VERILATOR) $(VERILATOR_TB) $(TOP_PARAMS_$(1)) -f rtl/msf_$(1).f -f dv/tb/tb_files.f \
+	  --top-module tb_top -Mdir $$(dir $$@) -o Vtb_top >$$(dir $$@)build.log 2>&1 || \
+	  { tail -40 $$(dir $$@)build.log; echo "FAIL: top build $(1)"; exit 1; }
+endef
+
+$(foreach build,$(TOP_BUILDS),$(eval $(call TOP_BUILD_RULE,$(build))))
+
+# Generate, simulate and check one run: build, test, seed, run name, extra plusargs
+define TOP_RUN_RULE
+.PHONY: top-$(4)
+top-$(4): $(BUILD)/top_$(1)/Vtb_top
+	@dir=$(BUILD)/top_$(1)/$(4); mkdir -p $$$$dir; \
+	echo "top: run $(1) $(2) seed $(3) $(5)"; \
+	$(PYTHON) dv/tb/msf_config_gen.py --build $(1) --test $(2) --seed $(3) --out $$$$dir/config.txt \
+	  >$$$$dir/config.log 2>&1 || { cat $$$$dir/config.log; echo "FAIL: top $(4) configuration"; exit 1; }; \
+	status=0; $(BUILD)/top_$(1)/Vtb_top +config=$$$$dir/config.txt +log=$$$$dir/run.log +test=$(2) \
+	  +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3) $(5) >$$$$dir/sim.log 2>&1 || status=$$$$?; \
+	if [ $$$$status -ne 0 ] || ! grep -q '^PASS' $$$$dir/sim.log || grep -q '^FAIL' $$$$dir/sim.log; then \
+	  grep -E '^(ERROR|FAIL)|%Error' $$$$dir/sim.log | head -20; echo "FAIL: top $(4) simulation"; exit 1; \
+	fi; \
+	status=0; $(PYTHON) dv/model/msf_check.py --build $(1) --config $$$$dir/config.txt --log $$$$dir/run.log \
+	  >$$$$dir/check.log 2>&1 || status=$$$$?; \
+	if [ $$$$status -ne 0 ] || ! tail -1 $$$$dir/check.log | grep -q '^PASS'; then \
+	  grep -E 'error|FAIL' $$$$dir/check.log | head -20; echo "FAIL: top $(4) check"; exit 1; \
+	fi; \
+	echo "top: $(4) PASS"
+endef
+
+top_words = $(subst :, ,$(1))
+top_name = $(word 1,$(call top_words,$(1)))-$(word 2,$(call top_words,$(1)))-$(word 3,$(call top_words,$(1)))
+
+$(foreach run,$(TOP_TESTS),$(eval $(call TOP_RUN_RULE,$(word 1,$(call top_words,$(run))),$(word 2,$(call top_words,$(run))),$(word 3,$(call top_words,$(run))),$(call top_name,$(run)),)))
+
+$(foreach run,$(TOP_LOSS_TESTS) $(TOP_EFFICIENCY_TESTS),$(eval $(call TOP_RUN_RULE,$(word 1,$(call top_words,$(run))),$(word 2,$(call top_words,$(run))),$(word 3,$(call top_words,$(run))),$(call top_name,$(run))-full,+crossings=$(word 4,$(call top_words,$(run))))))
+
+test-top: $(foreach run,$(TOP_TESTS),top-$(call top_name,$(run)))
+	@echo "test-top: all passed"
+
+loss: $(foreach run,$(TOP_LOSS_TESTS),top-$(call top_name,$(run))-full)
+	@echo "loss: passed"
+
+efficiency: $(foreach run,$(TOP_EFFICIENCY_TESTS),top-$(call top_name,$(run))-full)
+	@echo "efficiency: passed"
