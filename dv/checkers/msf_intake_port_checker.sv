@@ -1,0 +1,189 @@
+// Intake port checker
+
+module msf_intake_port_checker #(
+    parameter STRIP_W = 9,
+    parameter CENT_W  = 12,
+    parameter ENTRY_W = 24
+) (
+    input                 clk,
+    input                 rst,
+    input                 s_hit_valid,
+    input                 s_hit_ready,
+    input                 s_hit_layer,
+    input [  STRIP_W-1:0] s_hit_strip,
+    input [         11:0] s_hit_bcid,
+    input [          2:0] s_hit_bcr,
+    input                 init_busy,
+    input                 capture_valid,
+    input                 request_valid,
+    input                 late_valid,
+    input                 oow_valid,
+    input [          5:0] queue_level,
+    input [          2:0] slot_count,
+    input [3*ENTRY_W-1:0] slot_entry,
+    input                 build_valid,
+    input                 build_close,
+    input [          7:0] build_seq,
+    input [          7:0] build_close_seq
+);
+
+  localparam SEQ_W = 8;
+  localparam SEQ_LSB = CENT_W + 2;
+  localparam MARKER_BIT = CENT_W + 10;
+  localparam PARITY_BIT = CENT_W + 11;
+  localparam BANK_BIT = CENT_W + 1;
+  localparam DEPTH = 32;
+
+  reg                 marker_seen_reg;
+  reg     [SEQ_W-1:0] marker_seq_reg;
+  reg                 marker_now;
+  reg     [SEQ_W-1:0] marker_now_seq;
+  reg                 order_error;
+  reg                 parity_error;
+  reg     [SEQ_W-1:0] distance;
+  wire    [SEQ_W-1:0] build_distance;
+  integer             slot;
+
+  // Ready is low in reset and during initialization
+  assert property (@(posedge clk) rst |-> !s_hit_ready)
+  else $error("intake: ready high in reset");
+
+  assert property (@(posedge clk) disable iff (rst) init_busy |-> !s_hit_ready)
+  else $error("intake: ready high during initialization");
+
+  // Ready rises with the first live crossing
+  assert property (@(posedge clk) disable iff (rst) $past(
+      !rst
+  ) && $past(
+      init_busy
+  ) && !init_busy |-> s_hit_ready)
+  else $error("intake: ready low in the first live cycle");
+
+  // Ready stays high while the queue has ample room
+  assert property (@(posedge clk) disable iff (rst) $past(
+      !rst
+  ) && $past(
+      !init_busy
+  ) && ($past(
+      queue_level
+  ) <= DEPTH - 10) |-> s_hit_ready)
+  else $error("intake: ready low with room in the queue");
+
+  // The front end holds a waiting hit
+  assert property (@(posedge clk) disable iff (rst) $past(
+      !rst
+  ) && $past(
+      s_hit_valid && !s_hit_ready
+  ) |-> s_hit_valid && $stable(
+      s_hit_layer
+  ) && $stable(
+      s_hit_strip
+  ) && $stable(
+      s_hit_bcid
+  ) && $stable(
+      s_hit_bcr
+  ))
+  else $error("intake: front end dropped or changed a waiting hit");
+
+  // Every captured hit is accepted or dropped exactly once
+  assert property (@(posedge clk) disable iff (rst) $past(
+      !rst
+  ) && $past(
+      capture_valid
+  ) |-> $onehot(
+      {request_valid, late_valid, oow_valid}
+  ))
+  else $error("intake: hit not classified once");
+
+  assert property (@(posedge clk) disable iff (rst) $past(
+      !rst
+  ) && $past(
+      !capture_valid
+  ) |-> !(request_valid || late_valid || oow_valid))
+  else $error("intake: classification without a hit");
+
+  // Scan the queue writes of this cycle
+  always @* begin
+    marker_now     = 1'b0;
+    marker_now_seq = {SEQ_W{1'b0}};
+    order_error    = 1'b0;
+    parity_error   = 1'b0;
+    distance       = {SEQ_W{1'b0}};
+    for (slot = 0; slot < 3; slot = slot + 1) begin
+      if (slot < slot_count) begin
+        if (^slot_entry[slot*ENTRY_W+BANK_BIT+:PARITY_BIT-BANK_BIT+1]) begin
+          parity_error = 1'b1;
+        end
+        distance = slot_entry[slot*ENTRY_W+SEQ_LSB+:SEQ_W] - marker_seq_reg;
+        if (marker_now) begin
+          order_error = 1'b1;
+        end
+        if (slot_entry[slot*ENTRY_W+MARKER_BIT]) begin
+          marker_now = 1'b1;
+          marker_now_seq = slot_entry[slot*ENTRY_W+SEQ_LSB+:SEQ_W];
+          if (marker_seen_reg && (distance != 8'd1)) begin
+            order_error = 1'b1;
+          end
+        end else if (marker_seen_reg && (distance[SEQ_W-1] || (distance == 8'd0))) begin
+          order_error = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      marker_seen_reg <= 1'b0;
+      marker_seq_reg  <= {SEQ_W{1'b0}};
+    end else if (marker_now) begin
+      marker_seen_reg <= 1'b1;
+      marker_seq_reg  <= marker_now_seq;
+    end
+  end
+
+  // A hit in the build stage during a close belongs to a later crossing
+  assign build_distance = build_seq - build_close_seq;
+
+  assert property (@(posedge clk) disable iff (rst)
+      build_valid && build_close |-> !build_distance[SEQ_W-1] && (build_distance != 8'd0))
+  else $error("intake: hit of crossing %0d meets the close of %0d", build_seq, build_close_seq);
+
+  // Never write more than three entries
+  assert property (@(posedge clk) disable iff (rst) slot_count <= 3'd3)
+  else $error("intake: %0d queue writes in one cycle", slot_count);
+
+  // Markers come one per crossing after the clusters of their crossing
+  assert property (@(posedge clk) disable iff (rst) !order_error)
+  else $error("intake: marker order broken");
+
+  assert property (@(posedge clk) disable iff (rst) !parity_error)
+  else $error("intake: entry written with bad parity");
+
+endmodule
+
+bind msf_intake_port msf_intake_port_checker #(
+    .STRIP_W(STRIP_W),
+    .CENT_W (CENT_W),
+    .ENTRY_W(ENTRY_W)
+) u_intake_port_checker (
+    .clk            (clk),
+    .rst            (rst),
+    .s_hit_valid    (s_hit_valid),
+    .s_hit_ready    (s_hit_ready),
+    .s_hit_layer    (s_hit_layer),
+    .s_hit_strip    (s_hit_strip),
+    .s_hit_bcid     (s_hit_bcid),
+    .s_hit_bcr      (s_hit_bcr),
+    .init_busy      (init_busy),
+    .capture_valid  (capture_valid_reg),
+    .request_valid  (request_valid_reg),
+    .late_valid     (late_valid_reg),
+    .oow_valid      (oow_valid_reg),
+    .queue_level    (queue_level),
+    .slot_count     (slot_count),
+    .slot_entry     (slot_entry),
+    .build_valid    (build_valid_reg),
+    .build_close    (build_close_reg),
+    .build_seq      (build_seq_reg),
+    .build_close_seq(build_close_seq_reg)
+);

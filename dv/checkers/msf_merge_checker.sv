@@ -1,0 +1,149 @@
+// Merge checker
+
+module msf_merge_checker #(
+    parameter NUM_PORTS = 4
+) (
+    input                   clk,
+    input                   rst,
+    input [  NUM_PORTS-1:0] head_valid,
+    input [  NUM_PORTS-1:0] head_pop,
+    input [`MSF_PHASE_W-1:0] phase,
+    input [            7:0] seq,
+    input [            7:0] first_live,
+    input                   init_busy,
+    input                   vote_stall,
+    input                   m_clu_valid,
+    input [            7:0] m_clu_seq,
+    input                   m_close_valid,
+    input [            7:0] m_close_seq,
+    input [            7:0] closed_through,
+    input                   queue_drop_valid,
+    input [            7:0] queue_drop_seq,
+    input                   forced_close_valid,
+    input [  NUM_PORTS-1:0] pend_valid,
+    input [NUM_PORTS*8-1:0] pend_seq,
+    input [  NUM_PORTS-1:0] eligible,
+    input [  NUM_PORTS-1:0] stale_marker,
+    input                   grant_found
+);
+
+  localparam DEADLINE_XINGS = 10;
+
+  reg           close_seen_reg;
+  reg     [7:0] close_last_reg;
+  wire    [7:0] close_step;
+  wire    [7:0] cluster_distance;
+  wire    [7:0] drop_distance;
+  wire    [7:0] deadline_distance;
+  reg           pend_error;
+  reg     [7:0] pend_distance;
+  integer       port;
+
+  assign close_step = m_close_seq - close_last_reg;
+  assign cluster_distance = m_clu_seq - closed_through;
+  assign drop_distance = queue_drop_seq - closed_through;
+  assign deadline_distance = (seq - DEADLINE_XINGS[7:0]) - closed_through;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      close_seen_reg <= 1'b0;
+      close_last_reg <= 8'd0;
+    end else if (m_close_valid) begin
+      close_seen_reg <= 1'b1;
+      close_last_reg <= m_close_seq;
+    end
+  end
+
+  always @* begin
+    pend_error = 1'b0;
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin
+      pend_distance = pend_seq[port*8+:8] - closed_through;
+      if (pend_valid[port] && (pend_distance[7] || (pend_distance == 8'd0))) begin
+        pend_error = 1'b1;
+      end
+    end
+  end
+
+  // Pop only a valid head
+  assert property (@(posedge clk) disable iff (rst) (head_pop & ~head_valid) == '0)
+  else $error("merge: pop of an empty port %b %b", head_pop, head_valid);
+
+  // The first close after reset is the first live crossing
+  assert property (@(posedge clk) disable iff (rst)
+      m_close_valid && !close_seen_reg |-> m_close_seq == first_live)
+  else $error("merge: first close %0d, first live %0d", m_close_seq, first_live);
+
+  // Closes come in order, one per crossing
+  assert property (@(posedge clk) disable iff (rst)
+      m_close_valid && close_seen_reg |-> close_step == 8'd1)
+  else $error("merge: close %0d after %0d", m_close_seq, close_last_reg);
+
+  assert property (@(posedge clk) disable iff (rst) m_close_valid |-> closed_through == m_close_seq)
+  else $error("merge: closed-through %0d with close %0d", closed_through, m_close_seq);
+
+  // No cluster of a closed crossing
+  assert property (@(posedge clk) disable iff (rst)
+      m_clu_valid |-> !cluster_distance[7] && (cluster_distance != 8'd0))
+  else $error("merge: cluster of %0d after its close", m_clu_seq);
+
+  // Drops belong to closed crossings
+  assert property (@(posedge clk) disable iff (rst)
+      queue_drop_valid |->
+      (drop_distance[7] || (drop_distance == 8'd0)))
+  else $error("merge: drop of open crossing %0d", queue_drop_seq);
+
+  // A stall leaves the next output without a cluster
+  assert property (@(posedge clk) disable iff (rst) $past(
+      !rst
+  ) && $past(
+      vote_stall
+  ) |-> !m_clu_valid)
+  else $error("merge: cluster issued after a stall");
+
+  // Close every crossing by its deadline
+  assert property (@(posedge clk) disable iff (rst)
+      (phase == 0) && !init_busy |-> deadline_distance[7] || (deadline_distance == 8'd0))
+  else $error("merge: deadline missed");
+
+  assert property (@(posedge clk) disable iff (rst) forced_close_valid |-> m_close_valid)
+  else $error("merge: forced close without a close");
+
+  // Pending markers belong to open crossings
+  assert property (@(posedge clk) disable iff (rst) !pend_error)
+  else $error("merge: pending marker of a closed crossing");
+
+  // Stale markers leave at once and the grant is work conserving
+  assert property (@(posedge clk) disable iff (rst) (stale_marker & ~head_pop) == '0)
+  else $error("merge: stale marker kept");
+
+  assert property (@(posedge clk) disable iff (rst) (|eligible) |-> grant_found)
+  else $error("merge: eligible cluster not granted");
+
+endmodule
+
+bind msf_merge msf_merge_checker #(
+    .NUM_PORTS(NUM_PORTS)
+) u_merge_checker (
+    .clk               (clk),
+    .rst               (rst),
+    .head_valid        (head_valid),
+    .head_pop          (head_pop),
+    .phase             (phase),
+    .seq               (seq),
+    .first_live        (first_live),
+    .init_busy         (init_busy),
+    .vote_stall        (vote_stall),
+    .m_clu_valid       (m_clu_valid),
+    .m_clu_seq         (m_clu_seq),
+    .m_close_valid     (m_close_valid),
+    .m_close_seq       (m_close_seq),
+    .closed_through    (closed_through),
+    .queue_drop_valid  (queue_drop_valid),
+    .queue_drop_seq    (queue_drop_seq),
+    .forced_close_valid(forced_close_valid),
+    .pend_valid        (pend_valid_reg),
+    .pend_seq          (pend_seq_reg),
+    .eligible          (eligible),
+    .stale_marker      (stale_marker),
+    .grant_found       (grant_found)
+);

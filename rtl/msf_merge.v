@@ -1,0 +1,331 @@
+// Port merge and crossing close
+
+`include "msf_defs.vh"
+
+module msf_merge #(
+    parameter NUM_LAYERS = 8,
+    parameter NUM_STRIPS = 512,
+    parameter NUM_PORTS = 4,
+    parameter LAYER_W = $clog2(NUM_LAYERS),
+    parameter PORT_W = $clog2(NUM_PORTS),
+    parameter STRIP_W = $clog2(NUM_STRIPS),
+    parameter CENT_W = STRIP_W + 3,
+    parameter ENTRY_W = CENT_W + 12
+) (
+    input                          clk,
+    input                          rst,
+    input  [        NUM_PORTS-1:0] head_valid,
+    input  [NUM_PORTS*ENTRY_W-1:0] head_entry,
+    output [        NUM_PORTS-1:0] head_pop,
+    input  [     `MSF_PHASE_W-1:0] phase,
+    input  [       `MSF_SEQ_W-1:0] seq,
+    input  [       `MSF_SEQ_W-1:0] first_live,
+    input                          init_busy,
+    input                          vote_stall,
+    output                         m_clu_valid,
+    output [       `MSF_SEQ_W-1:0] m_clu_seq,
+    output                         m_clu_bank,
+    output [          LAYER_W-1:0] m_clu_layer,
+    output [           CENT_W-1:0] m_clu_centroid,
+    output                         m_close_valid,
+    output [       `MSF_SEQ_W-1:0] m_close_seq,
+    output [       `MSF_SEQ_W-1:0] closed_through,
+    output                         queue_drop_valid,
+    output [       `MSF_SEQ_W-1:0] queue_drop_seq,
+    output                         forced_close_valid,
+    output                         parity_drop_valid
+);
+
+  localparam SEQ_W = `MSF_SEQ_W;
+  localparam DEADLINE_XINGS = `MSF_CYC_DEADLINE / `MSF_XING_CYCLES;
+  localparam EARLY_XINGS = DEADLINE_XINGS - 1;
+  localparam BANK_SPAN = `MSF_ACC_BANKS;
+
+  // Entry fields
+  localparam LAYER_BIT = CENT_W;
+  localparam BANK_BIT = CENT_W + 1;
+  localparam SEQ_LSB = CENT_W + 2;
+  localparam MARKER_BIT = CENT_W + 10;
+  localparam PARITY_BIT = CENT_W + 11;
+
+  // Close state
+  reg     [          SEQ_W-1:0] closed_through_reg;
+  reg     [          SEQ_W-1:0] closed_through_next;
+  reg     [      NUM_PORTS-1:0] pend_valid_reg;
+  reg     [      NUM_PORTS-1:0] pend_valid_next;
+  reg     [NUM_PORTS*SEQ_W-1:0] pend_seq_reg;
+  reg     [NUM_PORTS*SEQ_W-1:0] pend_seq_next;
+  reg     [         PORT_W-1:0] round_robin_reg;
+  reg     [         PORT_W-1:0] round_robin_next;
+  reg     [         PORT_W-1:0] drop_robin_reg;
+  reg     [         PORT_W-1:0] drop_robin_next;
+  wire    [          SEQ_W-1:0] deadline_seq;
+  wire    [          SEQ_W-1:0] deadline_distance;
+  wire                          deadline;
+  wire    [          SEQ_W-1:0] deadline_early;
+  wire    [          SEQ_W-1:0] normal_seq;
+  reg                           normal_close;
+  wire                          close_now;
+  wire                          forced_now;
+  wire    [          SEQ_W-1:0] close_seq;
+
+  // Head classes
+  wire    [      NUM_PORTS-1:0] parity_bad;
+  wire    [      NUM_PORTS-1:0] stale_cluster;
+  wire    [      NUM_PORTS-1:0] stale_marker;
+  wire    [      NUM_PORTS-1:0] live_cluster;
+  wire    [      NUM_PORTS-1:0] live_marker;
+  wire    [      NUM_PORTS-1:0] take_marker;
+  wire    [      NUM_PORTS-1:0] eligible;
+  wire    [      NUM_PORTS-1:0] urgent;
+  wire    [      NUM_PORTS-1:0] candidates;
+  wire    [NUM_PORTS*SEQ_W-1:0] head_seq;
+
+  // Selections
+  reg                           grant_found;
+  reg     [         PORT_W-1:0] grant_port;
+  reg     [         PORT_W-1:0] rotated_port;
+  reg                           drop_found;
+  reg     [         PORT_W-1:0] drop_port;
+  reg     [         PORT_W-1:0] rotated_drop;
+  reg                           parity_found;
+  reg     [         PORT_W-1:0] parity_port;
+  reg     [      NUM_PORTS-1:0] pop;
+  reg     [        ENTRY_W-1:0] grant_entry;
+  reg     [          SEQ_W-1:0] pend_distance;
+  integer                       grant_step;
+  integer                       drop_step;
+  integer                       parity_scan;
+  integer                       pop_scan;
+  integer                       close_scan;
+  integer                       pend_scan;
+
+  // Output registers
+  reg                           clu_valid_reg;
+  reg     [          SEQ_W-1:0] clu_seq_reg;
+  reg                           clu_bank_reg;
+  reg     [        LAYER_W-1:0] clu_layer_reg;
+  reg     [         CENT_W-1:0] clu_centroid_reg;
+  reg                           close_valid_reg;
+  reg     [          SEQ_W-1:0] close_seq_reg;
+  reg                           queue_drop_valid_reg;
+  reg     [          SEQ_W-1:0] queue_drop_seq_reg;
+  reg                           forced_close_valid_reg;
+  reg                           parity_drop_valid_reg;
+
+  // Force the crossing whose deadline is next in the last phase, so that its
+  // close is in the output register in phase 0 (cycle 90)
+  assign deadline_early = seq - EARLY_XINGS[SEQ_W-1:0];
+  assign deadline_distance = deadline_early - closed_through_reg;
+  assign deadline = (phase == `MSF_LAST_PHASE) && !init_busy &&
+      !deadline_distance[SEQ_W-1] && (deadline_distance != {SEQ_W{1'b0}});
+  assign deadline_seq = deadline_early;
+
+  // Classify each port head
+  genvar head;
+  generate
+    for (head = 0; head < NUM_PORTS; head = head + 1) begin : gen_head
+      wire [ENTRY_W-1:0] entry;
+      wire [  SEQ_W-1:0] entry_seq;
+      wire [  SEQ_W-1:0] through_distance;
+      wire [  SEQ_W-1:0] deadline_gap;
+      wire               parity_ok;
+      wire               closed;
+      wire               marker;
+
+      assign entry = head_entry[head*ENTRY_W+:ENTRY_W];
+      assign entry_seq = entry[SEQ_LSB+:SEQ_W];
+      assign marker = entry[MARKER_BIT];
+      assign parity_ok = !(^entry[PARITY_BIT:BANK_BIT]);
+
+      // Compare with closed_through and the deadline crossing in parallel
+      assign through_distance = entry_seq - closed_through_reg;
+      assign deadline_gap = entry_seq - deadline_seq;
+      assign closed = through_distance[SEQ_W-1] || (through_distance == {SEQ_W{1'b0}}) ||
+          (deadline && (deadline_gap[SEQ_W-1] || (deadline_gap == {SEQ_W{1'b0}})));
+
+      assign parity_bad[head] = head_valid[head] && !parity_ok;
+      assign stale_cluster[head] = head_valid[head] && parity_ok && !marker && closed;
+      assign stale_marker[head] = head_valid[head] && parity_ok && marker && closed;
+      assign live_cluster[head] = head_valid[head] && parity_ok && !marker && !closed;
+      assign live_marker[head] = head_valid[head] && parity_ok && marker && !closed;
+      assign take_marker[head] = live_marker[head] && !pend_valid_reg[head];
+      // Hold a cluster whose bank still belongs to an open crossing
+      assign eligible[head] = live_cluster[head] && !vote_stall &&
+          (through_distance <= BANK_SPAN[SEQ_W-1:0]);
+      assign head_seq[head*SEQ_W+:SEQ_W] = entry_seq;
+    end
+  endgenerate
+
+  // Serve ports that have not reached their next marker first. Their clusters
+  // hold back the oldest close, while a port with a pending marker only
+  // offers clusters of later crossings.
+  assign urgent = eligible & ~pend_valid_reg;
+  assign candidates = (|urgent) ? urgent : eligible;
+
+  // Grant one cluster round robin
+  always @* begin
+    grant_found  = 1'b0;
+    grant_port   = {PORT_W{1'b0}};
+    rotated_port = {PORT_W{1'b0}};
+    for (grant_step = NUM_PORTS - 1; grant_step >= 0; grant_step = grant_step - 1) begin
+      rotated_port = round_robin_reg + grant_step[PORT_W-1:0];
+      if (candidates[rotated_port]) begin
+        grant_found = 1'b1;
+        grant_port  = rotated_port;
+      end
+    end
+    grant_entry = head_entry[grant_port*ENTRY_W+:ENTRY_W];
+  end
+
+  // Pick one stale cluster round robin
+  always @* begin
+    drop_found   = 1'b0;
+    drop_port    = {PORT_W{1'b0}};
+    rotated_drop = {PORT_W{1'b0}};
+    for (drop_step = NUM_PORTS - 1; drop_step >= 0; drop_step = drop_step - 1) begin
+      rotated_drop = drop_robin_reg + drop_step[PORT_W-1:0];
+      if (stale_cluster[rotated_drop]) begin
+        drop_found = 1'b1;
+        drop_port  = rotated_drop;
+      end
+    end
+  end
+
+  // Pick one parity error
+  always @* begin
+    parity_found = 1'b0;
+    parity_port  = {PORT_W{1'b0}};
+    for (parity_scan = NUM_PORTS - 1; parity_scan >= 0; parity_scan = parity_scan - 1) begin
+      if (parity_bad[parity_scan]) begin
+        parity_found = 1'b1;
+        parity_port  = parity_scan[PORT_W-1:0];
+      end
+    end
+  end
+
+  // Pop heads
+  always @* begin
+    for (pop_scan = 0; pop_scan < NUM_PORTS; pop_scan = pop_scan + 1) begin
+      pop[pop_scan] = stale_marker[pop_scan] || take_marker[pop_scan] ||
+          (grant_found && (grant_port == pop_scan[PORT_W-1:0])) ||
+          (drop_found && (drop_port == pop_scan[PORT_W-1:0])) ||
+          (parity_found && (parity_port == pop_scan[PORT_W-1:0]));
+    end
+  end
+
+  assign head_pop   = pop;
+
+  // Close when every port holds the next marker
+  assign normal_seq = closed_through_reg + 1'b1;
+
+  always @* begin
+    normal_close = 1'b1;
+    for (close_scan = 0; close_scan < NUM_PORTS; close_scan = close_scan + 1) begin
+      if (!pend_valid_reg[close_scan] || (pend_seq_reg[close_scan*SEQ_W+:SEQ_W] != normal_seq)) begin
+        normal_close = 1'b0;
+      end
+    end
+  end
+
+  // Prefer the normal close when both name the same crossing
+  assign close_now  = normal_close || deadline;
+  assign close_seq  = deadline ? deadline_seq : normal_seq;
+  assign forced_now = deadline && !(normal_close && (deadline_seq == normal_seq));
+
+  always @* begin
+    if (init_busy) begin
+      closed_through_next = first_live - 1'b1;
+    end else if (close_now) begin
+      closed_through_next = close_seq;
+    end else begin
+      closed_through_next = closed_through_reg;
+    end
+  end
+
+  // Hold at most one marker per pend_scan
+  always @* begin
+    pend_valid_next = pend_valid_reg;
+    pend_seq_next   = pend_seq_reg;
+    for (pend_scan = 0; pend_scan < NUM_PORTS; pend_scan = pend_scan + 1) begin
+      pend_distance = pend_seq_reg[pend_scan*SEQ_W+:SEQ_W] - closed_through_next;
+      if (take_marker[pend_scan]) begin
+        pend_valid_next[pend_scan] = 1'b1;
+        pend_seq_next[pend_scan*SEQ_W+:SEQ_W] = head_seq[pend_scan*SEQ_W+:SEQ_W];
+      end else if (pend_distance[SEQ_W-1] || (pend_distance == {SEQ_W{1'b0}})) begin
+        pend_valid_next[pend_scan] = 1'b0;
+      end
+    end
+  end
+
+  // Rotate after a grant or a drop
+  always @* begin
+    round_robin_next = grant_found ? grant_port + 1'b1 : round_robin_reg;
+    drop_robin_next  = drop_found ? drop_port + 1'b1 : drop_robin_reg;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      closed_through_reg <= `MSF_INIT_XINGS - 1;
+      pend_valid_reg     <= {NUM_PORTS{1'b0}};
+      pend_seq_reg       <= {(NUM_PORTS * SEQ_W) {1'b0}};
+      round_robin_reg    <= {PORT_W{1'b0}};
+      drop_robin_reg     <= {PORT_W{1'b0}};
+    end else begin
+      closed_through_reg <= closed_through_next;
+      pend_valid_reg     <= pend_valid_next;
+      pend_seq_reg       <= pend_seq_next;
+      round_robin_reg    <= round_robin_next;
+      drop_robin_reg     <= drop_robin_next;
+    end
+  end
+
+  // Register the outputs
+  always @(posedge clk) begin
+    if (rst) begin
+      clu_valid_reg          <= 1'b0;
+      clu_seq_reg            <= {SEQ_W{1'b0}};
+      clu_bank_reg           <= 1'b0;
+      clu_layer_reg          <= {LAYER_W{1'b0}};
+      clu_centroid_reg       <= {CENT_W{1'b0}};
+      close_valid_reg        <= 1'b0;
+      close_seq_reg          <= {SEQ_W{1'b0}};
+      queue_drop_valid_reg   <= 1'b0;
+      queue_drop_seq_reg     <= {SEQ_W{1'b0}};
+      forced_close_valid_reg <= 1'b0;
+      parity_drop_valid_reg  <= 1'b0;
+    end else begin
+      clu_valid_reg          <= grant_found;
+      close_valid_reg        <= close_now;
+      queue_drop_valid_reg   <= drop_found;
+      forced_close_valid_reg <= forced_now;
+      parity_drop_valid_reg  <= parity_found;
+      if (grant_found) begin
+        clu_seq_reg      <= grant_entry[SEQ_LSB+:SEQ_W];
+        clu_bank_reg     <= grant_entry[BANK_BIT];
+        clu_layer_reg    <= {grant_port, grant_entry[LAYER_BIT]};
+        clu_centroid_reg <= grant_entry[CENT_W-1:0];
+      end
+      if (close_now) begin
+        close_seq_reg <= close_seq;
+      end
+      if (drop_found) begin
+        queue_drop_seq_reg <= head_seq[drop_port*SEQ_W+:SEQ_W];
+      end
+    end
+  end
+
+  assign m_clu_valid        = clu_valid_reg;
+  assign m_clu_seq          = clu_seq_reg;
+  assign m_clu_bank         = clu_bank_reg;
+  assign m_clu_layer        = clu_layer_reg;
+  assign m_clu_centroid     = clu_centroid_reg;
+  assign m_close_valid      = close_valid_reg;
+  assign m_close_seq        = close_seq_reg;
+  assign closed_through     = closed_through_reg;
+  assign queue_drop_valid   = queue_drop_valid_reg;
+  assign queue_drop_seq     = queue_drop_seq_reg;
+  assign forced_close_valid = forced_close_valid_reg;
+  assign parity_drop_valid  = parity_drop_valid_reg;
+
+endmodule
