@@ -1,0 +1,226 @@
+// Candidate collector
+
+`include "msf_defs.vh"
+
+module msf_collector #(
+    parameter NUM_LAYERS = 8,
+    parameter NUM_SLOPES = 64,
+    parameter NUM_BINS = 128,
+    parameter NUM_SEGMENTS = 4,
+    parameter SLOPE_W = $clog2(NUM_SLOPES),
+    parameter BIN_W = $clog2(NUM_BINS)
+) (
+    input clk,
+    input rst,
+    input [NUM_SLOPES-1:0] s_offer_valid,
+    input [`MSF_SEQ_W-1:0] s_offer_seq,
+    input [NUM_SLOPES*BIN_W-1:0] s_offer_bin,
+    input [NUM_SLOPES*NUM_LAYERS-1:0] s_offer_mask,
+    input [NUM_SLOPES*`MSF_VOTE_COUNT_W-1:0] s_offer_count,
+    input s_close_valid,
+    input [`MSF_SEQ_W-1:0] s_close_seq,
+    input [`MSF_SEQ_W-1:0] cand_rd_seq,
+    output [NUM_SEGMENTS-1:0] cand_valid,
+    output [NUM_SEGMENTS*SLOPE_W-1:0] cand_slope,
+    output [NUM_SEGMENTS*BIN_W-1:0] cand_bin,
+    output cand_ovf_valid,
+    output [`MSF_SEQ_W-1:0] cand_ovf_seq
+);
+
+  localparam SEQ_W = `MSF_SEQ_W;
+  localparam COUNT_W = `MSF_VOTE_COUNT_W;
+  localparam BANK_W = `MSF_ACC_BANK_W;
+  localparam NUM_ENTRIES = `MSF_ACC_BANKS;
+  // A candidate key {valid, layers, count, ~slope, ~bin} compares as an
+  // unsigned number in rank order, and an empty slot has the all-zero key.
+  localparam LAYER_CNT_W = $clog2(NUM_LAYERS + 1);
+  localparam KEY_W = 1 + LAYER_CNT_W + COUNT_W + SLOPE_W + BIN_W;
+  localparam VALID_BIT = KEY_W - 1;
+  localparam RESULT_W = NUM_SEGMENTS * (1 + SLOPE_W + BIN_W);
+
+  // Register the close for the snapshot pipeline
+  reg close_valid_reg;
+  reg [SEQ_W-1:0] close_seq_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      close_valid_reg <= 1'b0;
+    end else begin
+      close_valid_reg <= s_close_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    close_seq_reg <= s_close_seq;
+  end
+
+  // The slots are banked by seq[2:0] alone, so the upper bits of the offer
+  // sequence are not needed here.
+  wire unused_offer_seq = &{1'b0, s_offer_seq[SEQ_W-1:BANK_W]};
+
+  // Keep two slots per lane and bank
+  wire [NUM_SLOPES*2*KEY_W-1:0] snap_key;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < NUM_SLOPES; lane = lane + 1) begin : gen_lane
+      msf_collector_lane #(
+          .NUM_LAYERS(NUM_LAYERS),
+          .NUM_SLOPES(NUM_SLOPES),
+          .NUM_BINS  (NUM_BINS),
+          .LANE_INDEX(lane)
+      ) u_lane (
+          .clk        (clk),
+          .rst        (rst),
+          .offer_valid(s_offer_valid[lane]),
+          .offer_bank (s_offer_seq[BANK_W-1:0]),
+          .offer_bin  (s_offer_bin[lane*BIN_W+:BIN_W]),
+          .offer_mask (s_offer_mask[lane*NUM_LAYERS+:NUM_LAYERS]),
+          .offer_count(s_offer_count[lane*COUNT_W+:COUNT_W]),
+          .close_valid(s_close_valid),
+          .close_bank (s_close_seq[BANK_W-1:0]),
+          .snap_key   (snap_key[lane*2*KEY_W+:2*KEY_W])
+      );
+    end
+  endgenerate
+
+  // Track the snapshot
+  reg snap_valid_reg;
+  reg [SEQ_W-1:0] snap_seq_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      snap_valid_reg <= 1'b0;
+    end else begin
+      snap_valid_reg <= close_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    snap_seq_reg <= close_seq_reg;
+  end
+
+  // Remove ghosts and rank
+  wire root_valid;
+  wire [SEQ_W-1:0] root_seq;
+  wire [NUM_SEGMENTS*KEY_W-1:0] root_key;
+  wire root_ovf;
+
+  msf_rank_engine #(
+      .NUM_LAYERS  (NUM_LAYERS),
+      .NUM_SLOPES  (NUM_SLOPES),
+      .NUM_BINS    (NUM_BINS),
+      .NUM_SEGMENTS(NUM_SEGMENTS)
+  ) u_rank_engine (
+      .clk       (clk),
+      .rst       (rst),
+      .snap_valid(snap_valid_reg),
+      .snap_seq  (snap_seq_reg),
+      .snap_key  (snap_key),
+      .root_valid(root_valid),
+      .root_seq  (root_seq),
+      .root_key  (root_key),
+      .root_ovf  (root_ovf)
+  );
+
+  // Decode the ranked keys
+  wire [NUM_SEGMENTS-1:0] result_valid;
+  wire [NUM_SEGMENTS*SLOPE_W-1:0] result_slope;
+  wire [NUM_SEGMENTS*BIN_W-1:0] result_bin;
+  wire [NUM_SEGMENTS*(LAYER_CNT_W+COUNT_W)-1:0] unused_root_rank;
+
+  genvar segment;
+  generate
+    for (segment = 0; segment < NUM_SEGMENTS; segment = segment + 1) begin : gen_segment
+      wire [KEY_W-1:0] key = root_key[segment*KEY_W+:KEY_W];
+
+      assign result_valid[segment] = key[VALID_BIT];
+      assign result_slope[segment*SLOPE_W+:SLOPE_W] =
+          key[VALID_BIT] ? ~key[BIN_W+:SLOPE_W] : {SLOPE_W{1'b0}};
+      assign result_bin[segment*BIN_W+:BIN_W] = key[VALID_BIT] ? ~key[BIN_W-1:0] : {BIN_W{1'b0}};
+      assign unused_root_rank[segment*(LAYER_CNT_W+COUNT_W)+:LAYER_CNT_W+COUNT_W] =
+          key[VALID_BIT-1:BIN_W+SLOPE_W];
+    end
+  endgenerate
+
+  // Store the result of each crossing
+  wire [RESULT_W-1:0] result_rd_data;
+
+  msf_ram_1r1w #(
+      .DEPTH(NUM_ENTRIES),
+      .WIDTH(RESULT_W)
+  ) u_result_ram (
+      .clk    (clk),
+      .wr_en  (root_valid),
+      .wr_addr(root_seq[BANK_W-1:0]),
+      .wr_data({result_bin, result_slope, result_valid}),
+      .rd_en  (1'b1),
+      .rd_addr(cand_rd_seq[BANK_W-1:0]),
+      .rd_data(result_rd_data)
+  );
+
+  // Tag each entry with its crossing
+  reg [NUM_ENTRIES-1:0] tag_valid_reg;
+  reg [NUM_ENTRIES-1:0] tag_valid_next;
+  reg [SEQ_W-1:0] tag_seq_reg[0:NUM_ENTRIES-1];
+
+  always @(*) begin
+    tag_valid_next = tag_valid_reg;
+    if (root_valid) begin
+      tag_valid_next[root_seq[BANK_W-1:0]] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tag_valid_reg <= {NUM_ENTRIES{1'b0}};
+    end else begin
+      tag_valid_reg <= tag_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (root_valid) begin
+      tag_seq_reg[root_seq[BANK_W-1:0]] <= root_seq;
+    end
+  end
+
+  // Match the read against the tag
+  reg hit_reg;
+  wire [BANK_W-1:0] rd_index = cand_rd_seq[BANK_W-1:0];
+  wire hit_next = tag_valid_reg[rd_index] && (tag_seq_reg[rd_index] == cand_rd_seq);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hit_reg <= 1'b0;
+    end else begin
+      hit_reg <= hit_next;
+    end
+  end
+
+  assign cand_valid = result_rd_data[NUM_SEGMENTS-1:0] & {NUM_SEGMENTS{hit_reg}};
+  assign cand_slope = result_rd_data[NUM_SEGMENTS+:NUM_SEGMENTS*SLOPE_W] &
+      {(NUM_SEGMENTS * SLOPE_W) {hit_reg}};
+  assign cand_bin = result_rd_data[NUM_SEGMENTS*(1+SLOPE_W)+:NUM_SEGMENTS*BIN_W] &
+      {(NUM_SEGMENTS * BIN_W) {hit_reg}};
+
+  // Flag more than K survivors
+  reg ovf_valid_reg;
+  reg [SEQ_W-1:0] ovf_seq_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ovf_valid_reg <= 1'b0;
+    end else begin
+      ovf_valid_reg <= root_valid && root_ovf;
+    end
+  end
+
+  always @(posedge clk) begin
+    ovf_seq_reg <= root_seq;
+  end
+
+  assign cand_ovf_valid = ovf_valid_reg;
+  assign cand_ovf_seq   = ovf_seq_reg;
+
+endmodule
