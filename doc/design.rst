@@ -231,8 +231,8 @@ port's pending-marker register when it is free. When every port's pending
 marker holds crossing k, all are cleared and the close of k is issued on the
 same cycle as any cluster, so a close costs no vote cycle. Clusters of k + 1
 may be issued while a port waits with marker k pending, but no port passes
-two markers. In phase 0 of crossing k + 10 the merge force-closes k unless it
-has closed. It keeps the closed-through number, starting at ``first_live -
+two markers. In phase 8 of crossing k + 9 the merge force-closes k unless it
+has closed, so the forced close is in its output register in cycle 90. It keeps the closed-through number, starting at ``first_live -
 1``. An entry of a closed crossing at a port head is popped at once and a
 cluster so popped is reported as a queue drop. An entry that fails its parity
 check is popped and reported. ``vote_stall`` high in cycle t leaves the output
@@ -244,7 +244,7 @@ Signal                   Dir  W               Meaning
 ``head_valid``           in   P
 ``head_entry``           in   P x ENTRY_W
 ``head_pop``             out  P
-``xing_start``           in   1
+``phase``                in   4
 ``seq``                  in   8
 ``first_live``           in   8
 ``init_busy``            in   1

@@ -190,7 +190,8 @@ Clusters wait in a queue per port. A crossing that has not finished voting by
 its vote deadline (cycle 90) is force-closed. Clusters of a force-closed
 crossing that are still queued are dropped, ``QUEUE_DROPS`` counts them and
 the QUEUE flag of their crossing is set. ``FORCED_CLOSES`` counts forced
-closes. At the occupancy of the loss target (Poisson mean 6 clusters per
+closes. A cluster that is dropped after the frame of its crossing has left
+is counted but sets no flag. At the occupancy of the loss target (Poisson mean 6 clusters per
 crossing) no cluster is dropped. Tests that provoke queue overflow compare
 counters and invariants, not frames.
 

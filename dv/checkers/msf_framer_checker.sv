@@ -87,11 +87,6 @@ module msf_framer_checker #(
     end
   endgenerate
 
-  a_queue_window :
-  assert property (@(posedge clk) disable iff (rst) queue_drop_valid |-> age(
-      queue_drop_seq
-  ) <= EVENT_AGE_MAX);
-
   a_hitbuf_window :
   assert property (@(posedge clk) disable iff (rst) hb_ovf_valid |-> age(
       hb_ovf_seq

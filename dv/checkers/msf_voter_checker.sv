@@ -105,9 +105,9 @@ module msf_voter_checker #(
   assert property (@(posedge clk) disable iff (rst) init_busy |-> !s_clu_valid && !s_close_valid)
   else $error("voter: traffic during initialization");
 
-  // Clusters belong to the next two crossings to close
+  // Clusters never reach the bank of a crossing still open
   assert property (@(posedge clk) disable iff (rst || init_busy)
-      s_clu_valid |-> (clu_step == 8'd1) || (clu_step == 8'd2))
+      s_clu_valid |-> (clu_step >= 8'd1) && (clu_step <= 8'd8))
   else $error("voter: cluster of %0d with closed-through %0d", s_clu_seq, closed_through);
 
   // Closes arrive in order

@@ -13,8 +13,7 @@ import msf_model as msf  # noqa: E402
 
 OPTIONS = ("noframes", "efficiency", "fit")
 EFFICIENCY_TARGET = 98.0
-EFFICIENCY_INTERCEPT = 32
-EFFICIENCY_SLOPE = 0.1
+EFFICIENCY_HIT_DISTANCE = 12
 FIT_TOLERANCE = 1.0
 SLOPE_SCALE = 64
 MISMATCH_DETAIL = 5
@@ -259,19 +258,29 @@ class Checker:
             if max(slope_error, intercept_error) > FIT_TOLERANCE + 1e-9:
                 self.fit_outside += 1
 
-    def measure_efficiency(self, run, decoded):
+    def measure_efficiency(self, run, decoded, model, results):
+        # A track is found when one segment of its frame was fitted to at
+        # least MIN_LAYERS hits that lie on the track, so the measure judges
+        # the finding and leaves resolution to the fit target.
+        bank = model.bank
         for crossing, intercept, slope, mask in run.truths:
             if bin(mask).count("1") < self.build.track_layers:
                 continue
             frame = decoded.get(crossing + msf.LATENCY)
-            if crossing < msf.FIRST_LIVE or frame is None or frame["alignment"]:
+            result = results.get(crossing)
+            if crossing < msf.FIRST_LIVE or frame is None or frame["alignment"] or result is None:
                 self.efficiency_excluded += 1
                 continue
             self.efficiency_total += 1
             for index in range(min(frame["count"], self.build.segments)):
                 fields = frame["segments"][index]
-                if (abs(fields["intercept"] - intercept) <= EFFICIENCY_INTERCEPT
-                        and abs(fields["slope"] / SLOPE_SCALE - slope) <= EFFICIENCY_SLOPE):
+                if fields["slope_bin"] >= self.build.slopes or fields["intercept_bin"] >= self.build.bins:
+                    continue
+                chosen = model.choose_hits(fields["slope_bin"], fields["intercept_bin"], result.hit_buffer)
+                on_track = sum(1 for layer, centroid in chosen.items()
+                               if abs(centroid - (intercept + slope * bank.z_pos[layer]))
+                               <= EFFICIENCY_HIT_DISTANCE)
+                if on_track >= max(bank.min_layers, 1):
                     self.efficiency_found += 1
                     break
 
@@ -415,7 +424,7 @@ class Checker:
             print(f"check: run {index}: {self.unpredictable - unpredictable} crossings overflow the hit buffer, "
                   "their segments are not compared")
 
-        self.measure_efficiency(run, decoded)
+        self.measure_efficiency(run, decoded, model, results)
         self.check_counters(run, index, intake, results, logged)
 
     def run(self, model):

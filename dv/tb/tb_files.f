@@ -1,4 +1,15 @@
 dv/tb/msf_tb_pkg.sv
+dv/checkers/msf_timer_checker.sv
+dv/checkers/msf_config_checker.sv
+dv/checkers/msf_port_queue_checker.sv
+dv/checkers/msf_intake_port_checker.sv
+dv/checkers/msf_merge_checker.sv
+dv/checkers/msf_voter_checker.sv
+dv/checkers/msf_hitbuf_checker.sv
+dv/checkers/msf_collector_lane_checker.sv
+dv/checkers/msf_collector_checker.sv
+dv/checkers/msf_fitter_checker.sv
+dv/checkers/msf_framer_checker.sv
 dv/checkers/msf_top_checker.sv
 dv/tb/msf_frontend.sv
 dv/tb/msf_receiver.sv

@@ -17,11 +17,11 @@ TOP_TESTS := \
   large:burst:1 small:burst:1 \
   large:flood:1 small:flood:1 \
   large:bin_edge:1 small:bin_edge:1 \
-  large:loss:1 \
+  large:loss:1 small:loss:1 \
   large:efficiency:1 small:efficiency:1
 
 # Full-size runs, as build:test:seed:crossings
-TOP_LOSS_TESTS := large:loss:1:100000
+TOP_LOSS_TESTS := large:loss:1:100000 small:loss:1:100000
 TOP_EFFICIENCY_TESTS := large:efficiency:1:20000 small:efficiency:1:20000
 
 .PHONY: test-top loss efficiency

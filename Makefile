@@ -1,0 +1,104 @@
+# Medway-SF build and test
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+
+BUILD ?= build
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+
+LARGE_F := rtl/msf_large.f
+SMALL_F := rtl/msf_small.f
+SMALL_PARAMS := -GNUM_LAYERS=4 -GNUM_STRIPS=256 -GNUM_PORTS=2 -GNUM_SLOPES=32 \
+                -GNUM_BINS=64 -GNUM_SEGMENTS=2 -GLINK_W=16 -GHB_SLOTS=12
+VERILATOR_TB := --binary --timing --assert -Wno-fatal -Irtl --x-assign unique --x-initial unique \
+                -O2 -CFLAGS -O1 --build-jobs $(JOBS)
+
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-model mutants clean
+
+all: lint test elab
+
+# Lint both builds
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@echo "lint: verilator large"
+	$(VERILATOR) --lint-only -Wall -f $(LARGE_F) --top-module msf_top
+	@echo "lint: verilator small"
+	$(VERILATOR) --lint-only -Wall -f $(SMALL_F) --top-module msf_top
+
+lint-slang:
+	@echo "lint: slang large"
+	$(SLANG) --quiet -f $(LARGE_F) --top msf_top
+	@echo "lint: slang small"
+	$(SLANG) --quiet -f $(SMALL_F) --top msf_top
+
+# Elaborate both builds in Yosys
+elab: $(BUILD)/elab_large.ok $(BUILD)/elab_small.ok
+
+$(BUILD)/elab_%.ok: rtl/*.v rtl/*.vh rtl/*.f syn/elab.tcl
+	@mkdir -p $(BUILD)
+	@echo "elab: $*"
+	$(YOSYS) -q -l $(BUILD)/elab_$*.log -c syn/elab.tcl -- rtl/msf_$*.f
+	@touch $@
+
+# Unit tests of the hardest units
+UNIT_NAMES := voter collector fitter
+UNIT_SEEDS := 1 2
+
+test-unit: $(foreach unit,$(UNIT_NAMES),unit-$(unit)-large unit-$(unit)-small)
+
+# Build and run one unit testbench in one build
+define UNIT_RULES
+$(BUILD)/unit/$(1)/$(2)/Vtb: $(wildcard dv/unit/$(1)/*) $(wildcard rtl/*.v) rtl/msf_defs.vh $(wildcard dv/checkers/*.sv)
+	@mkdir -p $$(dir $$@)
+	@echo "unit: build $(1) $(2)"
+	$(VERILATOR) $(VERILATOR_TB) $(3) -f dv/unit/$(1)/files.f --top-module tb_$(1) \
+	  -Mdir $$(dir $$@) -o Vtb >$$(dir $$@)build.log 2>&1 || { tail -40 $$(dir $$@)build.log; exit 1; }
+
+.PHONY: unit-$(1)-$(2)
+unit-$(1)-$(2): $(BUILD)/unit/$(1)/$(2)/Vtb
+	@for seed in $(UNIT_SEEDS); do \
+	  dir=$(BUILD)/unit/$(1)/$(2); \
+	  args="+seed=$$$$seed +verilator+seed+$$$$seed +verilator+rand+reset+2"; \
+	  if [ -f dv/unit/$(1)/gen.py ]; then \
+	    $(PYTHON) dv/unit/$(1)/gen.py $$$$dir/vectors_$$$$seed --seed $$$$seed --build $(2) || exit 1; \
+	    args="$$$$args +vectors=$$$$(ls $$$$dir/vectors_$$$$seed/*.txt)"; \
+	  fi; \
+	  echo "unit: run $(1) $(2) seed $$$$seed"; \
+	  status=0; $$$$dir/Vtb $$$$args > $$$$dir/run_$$$$seed.log 2>&1 || status=$$$$?; \
+	  grep -E '^(PASS|FAIL)' $$$$dir/run_$$$$seed.log | tail -3; \
+	  if [ $$$$status -ne 0 ] || ! grep -q '^PASS' $$$$dir/run_$$$$seed.log || grep -q '^FAIL' $$$$dir/run_$$$$seed.log; then \
+	    echo "FAIL: unit $(1) $(2) seed $$$$seed"; exit 1; \
+	  fi; \
+	done
+endef
+
+$(foreach unit,$(UNIT_NAMES),$(eval $(call UNIT_RULES,$(unit),large,)))
+# Small-build parameters each unit testbench declares
+UNIT_SMALL_voter := -GNUM_LAYERS=4 -GNUM_STRIPS=256 -GNUM_SLOPES=32 -GNUM_BINS=64
+UNIT_SMALL_collector := -GNUM_LAYERS=4 -GNUM_SLOPES=32 -GNUM_BINS=64 -GNUM_SEGMENTS=2
+UNIT_SMALL_fitter := -GNUM_LAYERS=4 -GNUM_STRIPS=256 -GNUM_SLOPES=32 -GNUM_BINS=64 -GNUM_SEGMENTS=2 -GLINK_W=16 -GHB_SLOTS=12
+UNIT_SMALL_config := -GNUM_LAYERS=4 -GNUM_STRIPS=256 -GNUM_PORTS=2 -GNUM_SLOPES=32 -GNUM_BINS=64
+
+$(foreach unit,$(UNIT_NAMES),$(eval $(call UNIT_RULES,$(unit),small,$(UNIT_SMALL_$(unit)))))
+
+# Reference model self-test
+test-model:
+	@echo "model: self-test"
+	$(PYTHON) dv/model/test_model.py
+
+-include dv/tb/top.mk
+
+test: test-model test-unit test-top
+	@echo "test: all passed"
+
+# Planted faults, applied to copies of the RTL
+mutants:
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,22 @@
++incdir+rtl
+rtl/msf_ram_1r1w.v
+rtl/msf_sync.v
+rtl/msf_timer.v
+rtl/msf_config.v
+rtl/msf_counters.v
+rtl/msf_port_queue.v
+rtl/msf_intake_port.v
+rtl/msf_merge.v
+rtl/msf_voter_lane.v
+rtl/msf_voter.v
+rtl/msf_hitbuf.v
+rtl/msf_collector_lane.v
+rtl/msf_rank_merge.v
+rtl/msf_rank_engine.v
+rtl/msf_collector.v
+rtl/msf_fit_select.v
+rtl/msf_fit_arith.v
+rtl/msf_fitter.v
+rtl/msf_crc16.v
+rtl/msf_framer.v
+rtl/msf_top.v

@@ -1,0 +1,499 @@
+// Medway-SF segment finder top level
+
+`include "msf_defs.vh"
+
+module msf_top #(
+    parameter NUM_LAYERS = 8,
+    parameter NUM_STRIPS = 512,
+    parameter NUM_PORTS = 4,
+    parameter NUM_SLOPES = 64,
+    parameter NUM_BINS = 128,
+    parameter NUM_SEGMENTS = 4,
+    parameter LINK_W = 32,
+    parameter HB_SLOTS = 8,
+    parameter STRIP_W = $clog2(NUM_STRIPS)
+) (
+    input                              clk,
+    input                              rst,
+    input  [            NUM_PORTS-1:0] s_hit_valid,
+    output [            NUM_PORTS-1:0] s_hit_ready,
+    input  [            NUM_PORTS-1:0] s_hit_layer,
+    input  [    NUM_PORTS*STRIP_W-1:0] s_hit_strip,
+    input  [NUM_PORTS*`MSF_BCID_W-1:0] s_hit_bcid,
+    input  [ NUM_PORTS*`MSF_BCR_W-1:0] s_hit_bcr,
+    output [               LINK_W-1:0] m_link_data,
+    input                              s_fcmd_valid,
+    input  [                      7:0] s_fcmd_data,
+    input                              i2c_scl,
+    input                              i2c_sda,
+    output                             i2c_sda_oe,
+    input  [                      6:0] i2c_addr,
+    output                             cal_pulse
+);
+
+  localparam LAYER_W = $clog2(NUM_LAYERS);
+  localparam CENT_W = STRIP_W + 3;
+  localparam SLOPE_W = $clog2(NUM_SLOPES);
+  localparam BIN_W = $clog2(NUM_BINS);
+  localparam OFFSET_W = CENT_W + 1;
+  localparam FIT_INT_W = CENT_W + 2;
+  localparam CHI2_W = (LINK_W == 32) ? 8 : 7;
+  localparam SEG_W = SLOPE_W + BIN_W + NUM_LAYERS + `MSF_QUAL_W + CHI2_W + `MSF_FIT_SLOPE_W + FIT_INT_W;
+  localparam ENTRY_W = CENT_W + 12;
+  localparam SEQ_W = `MSF_SEQ_W;
+  localparam CFG4_W = `MSF_CFG4_W;
+  localparam HIST_W = `MSF_HIST_DEPTH * `MSF_HIST_ENTRY_W;
+  localparam OFFSETS_W = 2 * NUM_LAYERS * NUM_SLOPES * OFFSET_W;
+  localparam COUNTERS_W = `MSF_NUM_COUNTERS * `MSF_CNT_W;
+  localparam INC_W = `MSF_CNT_INC_W;
+
+  // Crossing timer
+  wire [`MSF_PHASE_W-1:0] phase;
+  wire xing_start;
+  wire [SEQ_W-1:0] seq;
+  wire [`MSF_BCID_W-1:0] bcid;
+  wire [`MSF_BCR_W-1:0] bcr_count;
+  wire init_busy;
+  wire [SEQ_W-1:0] first_live;
+  wire [HIST_W-1:0] history;
+
+  // Configuration
+  wire [`MSF_BCID_W-1:0] orbit_length;
+  wire [`MSF_BCID_W-1:0] bcr_value;
+  wire [7:0] cal_delay;
+  wire [7:0] watchdog_margin;
+  wire scrub_enable;
+  wire [`MSF_HB_BANKS-1:0] xing_bank;
+  wire [`MSF_HB_BANKS*`MSF_EPOCH_W-1:0] xing_epoch;
+  wire [`MSF_HB_BANKS-1:0] xing_epoch_first;
+  wire [NUM_PORTS-1:0] mask_rd_bank;
+  wire [NUM_PORTS*LAYER_W-1:0] mask_rd_layer;
+  wire [NUM_PORTS*STRIP_W-1:0] mask_rd_strip;
+  wire [NUM_PORTS-1:0] mask_rd_bit;
+  wire [OFFSETS_W-1:0] offsets;
+  wire [2*NUM_LAYERS*`MSF_Z_W-1:0] z_pos;
+  wire [2*CFG4_W-1:0] threshold;
+  wire [2*CFG4_W-1:0] cluster_width;
+  wire [2*`MSF_ROAD_W-1:0] road_width;
+  wire [2*CFG4_W-1:0] min_layers;
+  wire [2*CFG4_W-1:0] qual_layers;
+  wire [2*`MSF_CHI2_CUT_W-1:0] qual_chi2;
+  wire coef_rd_valid;
+  wire coef_rd_bank;
+  wire [NUM_LAYERS-1:0] coef_rd_mask;
+  wire [`MSF_COEF_SET_W-1:0] coef_rd_data;
+  wire [7:0] reg_rd_data;
+  wire reg_rd_done;
+  wire apply_accepted_valid;
+  wire apply_refused_valid;
+
+  // Intake ports
+  wire [NUM_PORTS-1:0] head_valid;
+  wire [NUM_PORTS*ENTRY_W-1:0] head_entry;
+  wire [NUM_PORTS-1:0] head_pop;
+  wire [NUM_PORTS-1:0] late_valid;
+  wire [NUM_PORTS*SEQ_W-1:0] late_seq;
+  wire [NUM_PORTS-1:0] oow_valid;
+
+  // Merged stream
+  wire vote_stall;
+  wire clu_valid;
+  wire [SEQ_W-1:0] clu_seq;
+  wire clu_bank;
+  wire [LAYER_W-1:0] clu_layer;
+  wire [CENT_W-1:0] clu_centroid;
+  wire merge_close_valid;
+  wire [SEQ_W-1:0] merge_close_seq;
+  wire [SEQ_W-1:0] closed_through;
+  wire queue_drop_valid;
+  wire [SEQ_W-1:0] queue_drop_seq;
+  wire forced_close_valid;
+  wire queue_parity_valid;
+
+  // Voter offers
+  wire [NUM_SLOPES-1:0] offer_valid;
+  wire [SEQ_W-1:0] offer_seq;
+  wire [NUM_SLOPES*BIN_W-1:0] offer_bin;
+  wire [NUM_SLOPES*NUM_LAYERS-1:0] offer_mask;
+  wire [NUM_SLOPES*`MSF_VOTE_COUNT_W-1:0] offer_count;
+  wire voter_close_valid;
+  wire [SEQ_W-1:0] voter_close_seq;
+  wire pipe_parity_valid;
+  wire cell_parity_valid;
+
+  // Hit buffer
+  wire [SEQ_W-1:0] hb_rd_seq;
+  wire [NUM_LAYERS*HB_SLOTS-1:0] hb_rd_valid;
+  wire [NUM_LAYERS*HB_SLOTS*CENT_W-1:0] hb_rd_centroid;
+  wire hb_ovf_valid;
+  wire [SEQ_W-1:0] hb_ovf_seq;
+
+  // Collector results
+  wire [SEQ_W-1:0] cand_rd_seq;
+  wire [NUM_SEGMENTS-1:0] cand_valid;
+  wire [NUM_SEGMENTS*SLOPE_W-1:0] cand_slope;
+  wire [NUM_SEGMENTS*BIN_W-1:0] cand_bin;
+  wire cand_ovf_valid;
+  wire [SEQ_W-1:0] cand_ovf_seq;
+
+  // Fit results
+  wire fit_valid;
+  wire [SEQ_W-1:0] fit_seq;
+  wire [`MSF_SEG_COUNT_W-1:0] fit_count;
+  wire [NUM_SEGMENTS*SEG_W-1:0] fit_segments;
+
+  // Counters
+  wire [`MSF_NUM_COUNTERS*INC_W-1:0] counter_inc;
+  wire [COUNTERS_W-1:0] counters;
+
+  msf_timer u_timer (
+      .clk(clk),
+      .rst(rst),
+      .orbit_length(orbit_length),
+      .bcr_value(bcr_value),
+      .bcr_load(1'b0),
+      .phase(phase),
+      .xing_start(xing_start),
+      .seq(seq),
+      .bcid(bcid),
+      .bcr_count(bcr_count),
+      .init_busy(init_busy),
+      .first_live(first_live),
+      .history(history)
+  );
+
+  msf_config #(
+      .NUM_LAYERS(NUM_LAYERS),
+      .NUM_STRIPS(NUM_STRIPS),
+      .NUM_PORTS (NUM_PORTS),
+      .NUM_SLOPES(NUM_SLOPES)
+  ) u_config (
+      .clk(clk),
+      .rst(rst),
+      .init_busy(init_busy),
+      .xing_start(xing_start),
+      .seq(seq),
+      .reg_wr_valid(1'b0),
+      .reg_rd_valid(1'b0),
+      .reg_addr({`MSF_REG_ADDR_W{1'b0}}),
+      .reg_wr_data(8'd0),
+      .reg_rd_data(reg_rd_data),
+      .reg_rd_done(reg_rd_done),
+      .apply_receive(1'b0),
+      .apply_load(1'b0),
+      .resync_load(1'b0),
+      .apply_accepted_valid(apply_accepted_valid),
+      .apply_refused_valid(apply_refused_valid),
+      .counters(counters),
+      .xing_bank(xing_bank),
+      .xing_epoch(xing_epoch),
+      .xing_epoch_first(xing_epoch_first),
+      .mask_rd_bank(mask_rd_bank),
+      .mask_rd_layer(mask_rd_layer),
+      .mask_rd_strip(mask_rd_strip),
+      .mask_rd_bit(mask_rd_bit),
+      .offsets(offsets),
+      .z_pos(z_pos),
+      .threshold(threshold),
+      .cluster_width(cluster_width),
+      .road_width(road_width),
+      .min_layers(min_layers),
+      .qual_layers(qual_layers),
+      .qual_chi2(qual_chi2),
+      .coef_rd_valid(coef_rd_valid),
+      .coef_rd_bank(coef_rd_bank),
+      .coef_rd_mask(coef_rd_mask),
+      .coef_rd_data(coef_rd_data),
+      .orbit_length(orbit_length),
+      .bcr_value(bcr_value),
+      .cal_delay(cal_delay),
+      .watchdog_margin(watchdog_margin),
+      .scrub_enable(scrub_enable)
+  );
+
+  // Hit intake, one unit per port
+  genvar port;
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
+      msf_intake_port #(
+          .NUM_LAYERS(NUM_LAYERS),
+          .NUM_STRIPS(NUM_STRIPS),
+          .PORT_INDEX(port)
+      ) u_intake_port (
+          .clk(clk),
+          .rst(rst),
+          .s_hit_valid(s_hit_valid[port]),
+          .s_hit_ready(s_hit_ready[port]),
+          .s_hit_layer(s_hit_layer[port]),
+          .s_hit_strip(s_hit_strip[port*STRIP_W+:STRIP_W]),
+          .s_hit_bcid(s_hit_bcid[port*`MSF_BCID_W+:`MSF_BCID_W]),
+          .s_hit_bcr(s_hit_bcr[port*`MSF_BCR_W+:`MSF_BCR_W]),
+          .phase(phase),
+          .xing_start(xing_start),
+          .seq(seq),
+          .init_busy(init_busy),
+          .first_live(first_live),
+          .history(history),
+          .xing_bank(xing_bank),
+          .cluster_width(cluster_width),
+          .mask_rd_bank(mask_rd_bank[port]),
+          .mask_rd_layer(mask_rd_layer[port*LAYER_W+:LAYER_W]),
+          .mask_rd_strip(mask_rd_strip[port*STRIP_W+:STRIP_W]),
+          .mask_rd_bit(mask_rd_bit[port]),
+          .head_valid(head_valid[port]),
+          .head_entry(head_entry[port*ENTRY_W+:ENTRY_W]),
+          .head_pop(head_pop[port]),
+          .late_valid(late_valid[port]),
+          .late_seq(late_seq[port*SEQ_W+:SEQ_W]),
+          .oow_valid(oow_valid[port])
+      );
+    end
+  endgenerate
+
+  msf_merge #(
+      .NUM_LAYERS(NUM_LAYERS),
+      .NUM_STRIPS(NUM_STRIPS),
+      .NUM_PORTS (NUM_PORTS)
+  ) u_merge (
+      .clk(clk),
+      .rst(rst),
+      .head_valid(head_valid),
+      .head_entry(head_entry),
+      .head_pop(head_pop),
+      .phase(phase),
+      .seq(seq),
+      .first_live(first_live),
+      .init_busy(init_busy),
+      .vote_stall(vote_stall),
+      .m_clu_valid(clu_valid),
+      .m_clu_seq(clu_seq),
+      .m_clu_bank(clu_bank),
+      .m_clu_layer(clu_layer),
+      .m_clu_centroid(clu_centroid),
+      .m_close_valid(merge_close_valid),
+      .m_close_seq(merge_close_seq),
+      .closed_through(closed_through),
+      .queue_drop_valid(queue_drop_valid),
+      .queue_drop_seq(queue_drop_seq),
+      .forced_close_valid(forced_close_valid),
+      .parity_drop_valid(queue_parity_valid)
+  );
+
+  msf_voter #(
+      .NUM_LAYERS(NUM_LAYERS),
+      .NUM_STRIPS(NUM_STRIPS),
+      .NUM_SLOPES(NUM_SLOPES),
+      .NUM_BINS  (NUM_BINS)
+  ) u_voter (
+      .clk(clk),
+      .rst(rst),
+      .init_busy(init_busy),
+      .first_live(first_live),
+      .s_clu_valid(clu_valid),
+      .s_clu_seq(clu_seq),
+      .s_clu_bank(clu_bank),
+      .s_clu_layer(clu_layer),
+      .s_clu_centroid(clu_centroid),
+      .s_close_valid(merge_close_valid),
+      .s_close_seq(merge_close_seq),
+      .vote_stall(vote_stall),
+      .offsets(offsets),
+      .threshold(threshold),
+      .m_offer_valid(offer_valid),
+      .m_offer_seq(offer_seq),
+      .m_offer_bin(offer_bin),
+      .m_offer_mask(offer_mask),
+      .m_offer_count(offer_count),
+      .m_close_valid(voter_close_valid),
+      .m_close_seq(voter_close_seq),
+      .pipe_parity_valid(pipe_parity_valid),
+      .cell_parity_valid(cell_parity_valid)
+  );
+
+  msf_hitbuf #(
+      .NUM_LAYERS(NUM_LAYERS),
+      .NUM_STRIPS(NUM_STRIPS),
+      .HB_SLOTS  (HB_SLOTS)
+  ) u_hitbuf (
+      .clk(clk),
+      .rst(rst),
+      .xing_start(xing_start),
+      .seq(seq),
+      .s_clu_valid(clu_valid),
+      .s_clu_seq(clu_seq),
+      .s_clu_layer(clu_layer),
+      .s_clu_centroid(clu_centroid),
+      .rd_seq(hb_rd_seq),
+      .rd_valid(hb_rd_valid),
+      .rd_centroid(hb_rd_centroid),
+      .ovf_valid(hb_ovf_valid),
+      .ovf_seq(hb_ovf_seq)
+  );
+
+  msf_collector #(
+      .NUM_LAYERS  (NUM_LAYERS),
+      .NUM_SLOPES  (NUM_SLOPES),
+      .NUM_BINS    (NUM_BINS),
+      .NUM_SEGMENTS(NUM_SEGMENTS)
+  ) u_collector (
+      .clk(clk),
+      .rst(rst),
+      .s_offer_valid(offer_valid),
+      .s_offer_seq(offer_seq),
+      .s_offer_bin(offer_bin),
+      .s_offer_mask(offer_mask),
+      .s_offer_count(offer_count),
+      .s_close_valid(voter_close_valid),
+      .s_close_seq(voter_close_seq),
+      .cand_rd_seq(cand_rd_seq),
+      .cand_valid(cand_valid),
+      .cand_slope(cand_slope),
+      .cand_bin(cand_bin),
+      .cand_ovf_valid(cand_ovf_valid),
+      .cand_ovf_seq(cand_ovf_seq)
+  );
+
+  msf_fitter #(
+      .NUM_LAYERS(NUM_LAYERS),
+      .NUM_STRIPS(NUM_STRIPS),
+      .NUM_SLOPES(NUM_SLOPES),
+      .NUM_BINS(NUM_BINS),
+      .NUM_SEGMENTS(NUM_SEGMENTS),
+      .LINK_W(LINK_W),
+      .HB_SLOTS(HB_SLOTS)
+  ) u_fitter (
+      .clk(clk),
+      .rst(rst),
+      .phase(phase),
+      .seq(seq),
+      .xing_bank(xing_bank),
+      .cand_rd_seq(cand_rd_seq),
+      .cand_valid(cand_valid),
+      .cand_slope(cand_slope),
+      .cand_bin(cand_bin),
+      .hb_rd_seq(hb_rd_seq),
+      .hb_rd_valid(hb_rd_valid),
+      .hb_rd_centroid(hb_rd_centroid),
+      .coef_rd_valid(coef_rd_valid),
+      .coef_rd_bank(coef_rd_bank),
+      .coef_rd_mask(coef_rd_mask),
+      .coef_rd_data(coef_rd_data),
+      .offsets(offsets),
+      .z_pos(z_pos),
+      .road_width(road_width),
+      .min_layers(min_layers),
+      .qual_layers(qual_layers),
+      .qual_chi2(qual_chi2),
+      .m_fit_valid(fit_valid),
+      .m_fit_seq(fit_seq),
+      .m_fit_count(fit_count),
+      .m_fit_segments(fit_segments)
+  );
+
+  msf_framer #(
+      .NUM_LAYERS(NUM_LAYERS),
+      .NUM_STRIPS(NUM_STRIPS),
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_SLOPES(NUM_SLOPES),
+      .NUM_BINS(NUM_BINS),
+      .NUM_SEGMENTS(NUM_SEGMENTS),
+      .LINK_W(LINK_W)
+  ) u_framer (
+      .clk(clk),
+      .rst(rst),
+      .phase(phase),
+      .xing_start(xing_start),
+      .seq(seq),
+      .bcid(bcid),
+      .init_busy(init_busy),
+      .xing_epoch(xing_epoch),
+      .xing_epoch_first(xing_epoch_first),
+      .s_fit_valid(fit_valid),
+      .s_fit_seq(fit_seq),
+      .s_fit_count(fit_count),
+      .s_fit_segments(fit_segments),
+      .late_valid(late_valid),
+      .late_seq(late_seq),
+      .queue_drop_valid(queue_drop_valid),
+      .queue_drop_seq(queue_drop_seq),
+      .hb_ovf_valid(hb_ovf_valid),
+      .hb_ovf_seq(hb_ovf_seq),
+      .cand_ovf_valid(cand_ovf_valid),
+      .cand_ovf_seq(cand_ovf_seq),
+      .clu_valid(clu_valid),
+      .clu_seq(clu_seq),
+      .table_err_valid(1'b0),
+      .table_err_seq({SEQ_W{1'b0}}),
+      .cal_valid(1'b0),
+      .cal_seq({SEQ_W{1'b0}}),
+      .m_link_data(m_link_data)
+  );
+
+  // Count events per cycle
+  function [INC_W-1:0] count_ones;
+    input [NUM_PORTS-1:0] bits;
+    integer index;
+    begin
+      count_ones = {INC_W{1'b0}};
+      for (index = 0; index < NUM_PORTS; index = index + 1) begin
+        count_ones = count_ones + {{(INC_W - 1) {1'b0}}, bits[index]};
+      end
+    end
+  endfunction
+
+  // Route events to counters
+  function [INC_W-1:0] one_event;
+    input event_valid;
+    begin
+      one_event = {{(INC_W - 1) {1'b0}}, event_valid};
+    end
+  endfunction
+
+  assign counter_inc = {
+    {(`MSF_NUM_COUNTERS - `MSF_CNT_APPLIES_REFUSED - 1) * INC_W{1'b0}},
+    one_event(apply_refused_valid),
+    one_event(apply_accepted_valid),
+    {(`MSF_CNT_APPLIES - `MSF_CNT_CELL_PARITY - 1) * INC_W{1'b0}},
+    one_event(cell_parity_valid),
+    one_event(pipe_parity_valid),
+    one_event(queue_parity_valid),
+    one_event(cand_ovf_valid),
+    one_event(forced_close_valid),
+    one_event(hb_ovf_valid),
+    one_event(queue_drop_valid),
+    count_ones(oow_valid),
+    count_ones(late_valid)
+  };
+
+  msf_counters u_counters (
+      .clk(clk),
+      .rst(rst),
+      .inc(counter_inc),
+      .counters(counters)
+  );
+
+  // The fast-command decoder and the I2C target are not built yet, so their
+  // pins and the results they would use stay unconnected.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_inputs = &{
+    1'b0,
+    s_fcmd_valid,
+    s_fcmd_data,
+    i2c_scl,
+    i2c_sda,
+    i2c_addr,
+    reg_rd_data,
+    reg_rd_done,
+    bcr_count,
+    closed_through,
+    cal_delay,
+    watchdog_margin,
+    scrub_enable
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Release the I2C bus and hold the calibration output low
+  assign i2c_sda_oe = 1'b0;
+  assign cal_pulse  = 1'b0;
+
+endmodule

@@ -1,0 +1,221 @@
+#!/usr/bin/env python3
+"""Planted RTL faults: draw once, then run each against its test."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/table.tsv"
+HEADER = [
+    "# Deliberate test bugs. Each row is a one-line fault applied to a copy of",
+    "# the RTL in build/mutants, never to the product. Columns: id, unit, file,",
+    "# line, class, test, old text, new text, status (active, waived: reason).",
+]
+
+# Fault operators, tried in this order on a drawn line
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (">=", ">"),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" + 1", " - 1"),
+    (" - 1", " + 1"),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" ^ ", " & "),
+    ("~", ""),
+    ("!", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|state|valid|ready|pop|push|ptr|count|credit|close|closed|phase|"
+    r"seq|stall|busy|start|live|last|first|done|enable|en)\b|_valid|_ready|_ptr|_count|_reg\s*<=")
+
+
+def run(command, cwd=None, timeout=None):
+    return subprocess.run(command, cwd=cwd, shell=True, timeout=timeout,
+                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+
+
+def candidate_lines(units):
+    lines = []
+    for unit, files in units.items():
+        for path in files:
+            with open(path) as handle:
+                for number, text in enumerate(handle, start=1):
+                    code = text.split("//")[0]
+                    if not code.strip() or code.strip().startswith(("input", "output", "parameter",
+                                                                     "localparam", "module", "wire",
+                                                                     "reg ", "`", "/*", "*")):
+                        continue
+                    if any(old in code for old, _ in OPERATORS):
+                        kind = "control" if CONTROL_WORDS.search(code) else "data"
+                        lines.append((unit, path, number, kind, text.rstrip("\n")))
+    return lines
+
+
+def mutate(text):
+    code, comment = (text.split("//", 1) + [""])[:2]
+    for old, new in OPERATORS:
+        if old in code:
+            mutated = code.replace(old, new, 1)
+            return mutated + (("//" + comment) if comment else "")
+    return None
+
+
+def read_units(path):
+    units = {}
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) >= 3 and not line.startswith("#"):
+                units.setdefault(fields[0], []).append(fields[1])
+    return units
+
+
+def draw(args):
+    if os.path.exists(TABLE) and not args.add:
+        sys.exit("FAIL: table exists; rows are only added with --add")
+    units = read_units(args.units)
+    tests = {}
+    with open(args.units) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) >= 3 and not line.startswith("#"):
+                tests[fields[0]] = fields[2]
+    lines = candidate_lines(units)
+    print(f"mutants: {len(lines)} candidate lines in {len(units)} units")
+
+    # Shuffle each class once with a fixed random source
+    picked = []
+    for kind in ("control", "data"):
+        pool = [entry for entry in lines if entry[3] == kind]
+        listing = "\n".join(f"{index}" for index in range(len(pool)))
+        order = subprocess.run(["shuf", f"--random-source={args.source}"], input=listing,
+                               stdout=subprocess.PIPE, text=True, check=True).stdout.split()
+        picked += [pool[int(index)] for index in order[:args.count // 2]]
+
+    existing = 0
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            existing = sum(1 for line in handle if line.strip() and not line.startswith("#"))
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "a") as handle:
+        if existing == 0:
+            handle.write("\n".join(HEADER) + "\n")
+        for offset, (unit, path, number, kind, text) in enumerate(picked):
+            new = mutate(text)
+            row = [f"M{existing + offset + 1:02d}", unit, path, str(number), kind, tests[unit],
+                   text.strip(), new.strip(), "active"]
+            handle.write("\t".join(row) + "\n")
+    print(f"mutants: wrote {len(picked)} rows to {TABLE}")
+
+
+def load_table():
+    rows = []
+    with open(TABLE) as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            fields = line.rstrip("\n").split("\t")
+            rows.append(dict(zip(["id", "unit", "file", "line", "kind", "test", "old", "new",
+                                  "status"], fields)))
+    return rows
+
+
+def build_target(test):
+    words = test.split("-")
+    if words[0] == "unit":
+        return f"build/unit/{words[1]}/{words[2]}/Vtb"
+    return f"build/top_{words[1]}/Vtb_top"
+
+
+def run_one(row, enabled, timeout):
+    if row["unit"] not in enabled:
+        return row["id"], "skipped", f"unit {row['unit']} not yet in CI"
+    work = os.path.join("build", "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for item in ("rtl", "dv", "syn", "scripts", "Makefile"):
+        source = item
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(work, item))
+        else:
+            shutil.copy(source, os.path.join(work, item))
+
+    # Apply the fault to the copy
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        content = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(content) or content[index].strip() != row["old"]:
+        return row["id"], "error", "line no longer matches the table"
+    content[index] = content[index].replace(row["old"], row["new"], 1)
+    with open(target, "w") as handle:
+        handle.write("\n".join(content))
+
+    # Build, then run the catching test
+    build = run(f"make BUILD=build JOBS=2 {build_target(row['test'])}", cwd=work, timeout=timeout)
+    if build.returncode != 0:
+        return row["id"], "error", "does not build"
+    try:
+        test = run(f"make BUILD=build JOBS=2 {row['test']}", cwd=work, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row["id"], "error", "wall-clock time-out"
+    if test.returncode != 0:
+        shutil.rmtree(work, ignore_errors=True)
+        return row["id"], "killed", row["test"]
+    return row["id"], "survived", row["test"]
+
+
+def run_all(args):
+    rows = load_table()
+    enabled = set(args.units.split(",")) if args.units else set()
+    print(f"mutants: {len(rows)} rows, units in CI: {', '.join(sorted(enabled)) or 'none'}")
+    failures = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        futures = {pool.submit(run_one, row, enabled, args.timeout): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            ident, status, detail = future.result()
+            waived = row["status"].startswith("waived")
+            print(f"mutants: {ident} {row['unit']} {status} ({detail})", flush=True)
+            if status in ("survived", "error") and not waived:
+                failures += 1
+    if failures:
+        print(f"FAIL: {failures} mutants survived or could not run")
+        return 1
+    print("PASS")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--units", required=True)
+    draw_parser.add_argument("--source", required=True)
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--add", action="store_true")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    run_parser.add_argument("--units", default="")
+    run_parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run_all(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
