@@ -46,7 +46,7 @@ $(BUILD)/elab_%.ok: rtl/*.v rtl/*.vh rtl/*.f syn/elab.tcl
 	@touch $@
 
 # Unit tests of the hardest units
-UNIT_NAMES := voter collector fitter
+UNIT_NAMES := voter collector fitter config
 UNIT_SEEDS := 1 2
 
 test-unit: $(foreach unit,$(UNIT_NAMES),unit-$(unit)-large unit-$(unit)-small)

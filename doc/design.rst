@@ -121,6 +121,15 @@ written and read over a byte bus with the addresses of the register map. Reset
 clears the flop tables. During initialization the unit writes every
 coefficient word of both banks to zero. Table readers are never stalled.
 
+An accepted apply switches the bank of crossings from S on, counts the drain
+as 126 cycles from phase 0 of S and then copies the live bank into the freed
+one. The flop tables are copied in the first cycle of the copy on their own
+path, and the coefficient RAM one word per cycle in which the fitter and the
+register bus leave its read port free (at most 465 cycles in the large build
+with the fitter reading four cycles in nine). Only one register access is in
+progress at a time: a read finishes with ``reg_rd_done`` before the next
+access starts.
+
 =====================  ===  =================  ==========================================
 Signal                 Dir  W                  Meaning
 =====================  ===  =================  ==========================================
@@ -133,7 +142,11 @@ Signal                 Dir  W                  Meaning
 ``reg_wr_data``        in   8                  write data
 ``reg_rd_data``        out  8                  read data
 ``reg_rd_done``        out  1                  read data valid, within 8 cycles of the request
+``apply_receive``      in   1                  an apply is received (refusal is judged here)
 ``apply_load``         in   1                  high in phase 8: next crossing is S
+``resync_load``        in   1                  high in phase 8: a resync acts next crossing
+``apply_accepted_valid`` out 1                 counts ``APPLIES``
+``apply_refused_valid``  out 1                 counts ``APPLIES_REFUSED``
 ``counters``           in   20 x 16            counter values for reads
 ``xing_bank``          out  16                 bank of crossing ``seq[3:0] == j`` at bit j
 ``xing_epoch``         out  16 x 4             epoch of crossing j

@@ -78,13 +78,16 @@ interface specification and the design before the units were written.
        and apply revert earlier settings.
      - serious
      - The live bank is copied into the freed bank after the drain.
-     - Not built yet.
+     - Configuration unit test (two partial updates, each applied, the second
+       epoch holding both). The apply command is not yet reachable from the
+       pins.
    * - DR-8
      - A resync during a drain discards crossing S - 1, so a drain waiting for
        its frame never ends and every later apply is refused.
      - minor
      - The drain is counted in crossings and a resync ends it.
-     - Not built yet.
+     - Configuration unit test (apply, resync, then an accepted apply). The
+       resync command is not yet reachable from the pins.
    * - DR-9
      - An orbit length of 5 lets a hit seven crossings late alias to lateness
        2.
@@ -136,7 +139,8 @@ interface specification and the design before the units were written.
      - Flop tables are copied on their own path, independent of readers, and
        the coefficient copy uses the cycles the fitter leaves free. The copy
        is bounded at 520 cycles.
-     - Not built yet.
+     - Configuration unit test (copy within 520 cycles while every mask port
+       reads every cycle and the fitter reads four cycles in nine).
    * - DR-16
      - Eight hit-buffer slots in the small build lose about 11 clusters over
        the loss run.
@@ -150,7 +154,8 @@ interface specification and the design before the units were written.
      - serious
      - Refusal starts in the cycle an apply is received and lasts to the end
        of the copy, judged at receipt.
-     - Not built yet.
+     - Configuration unit test (applies in consecutive crossings, the second
+       refused).
    * - DR-18
      - A crossing reset that moves the BCID back leaves two history entries
        with one BCID, and a late hit maps into the wrong crossing.

@@ -466,8 +466,11 @@ Register               Address  Bytes  Reset  Content
 ``SCRUB``              0x800A   1      1      bit 0 enables the table scrub
 ``STATUS``             0x8010   1      0      read only: bit 0 live bank, bit 1 drain,
                                               bit 2 copy, bit 3 initialization,
-                                              bit 4 ``ORBIT_REFUSED`` (cleared by reading)
-``EPOCH``              0x8011   1      0      read only, epoch number
+                                              bit 4 ``ORBIT_REFUSED``, bit 5
+                                              ``APPLY_REFUSED`` (both cleared by
+                                              reading)
+``EPOCH``              0x8011   1      0      read only, epoch number (8 bits,
+                                              wrapping)
 =====================  =======  =====  =====  ===============================================
 
 Counters
@@ -546,9 +549,12 @@ received up to the end of the copy that follows it. Refusal is judged at
 receipt. A resync ends a drain at once, and the copy follows.
 
 A shadow write received during the drain or the copy is held in a one-entry
-buffer and committed when the copy ends. A shadow write committed before
+buffer and committed when the copy ends. A register write commits one cycle
+after it reaches the configuration unit. A shadow write committed before
 phase 0 of crossing S belongs to the new epoch. One committed later goes to
-the next shadow.
+the next shadow. Shadow reads return the bank as it stands, so a held write
+is not visible until it commits. Applies received during initialization are
+ignored and not counted.
 
 Resync
 ~~~~~~

@@ -27,10 +27,11 @@ module msf_config #(
     input  [                                 7:0] reg_wr_data,
     output [                                 7:0] reg_rd_data,
     output                                        reg_rd_done,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The epoch switch is not built, so the apply request is not used yet.
+    input                                         apply_receive,
     input                                         apply_load,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input                                         resync_load,
+    output                                        apply_accepted_valid,
+    output                                        apply_refused_valid,
     input  [    `MSF_NUM_COUNTERS*`MSF_CNT_W-1:0] counters,
     output [                   `MSF_HB_BANKS-1:0] xing_bank,
     output [      `MSF_HB_BANKS*`MSF_EPOCH_W-1:0] xing_epoch,
@@ -84,6 +85,24 @@ module msf_config #(
   localparam COEF_BYTES = COEF_SET_W / 8;
   localparam STAGE_W = COEF_SET_W - 8;
   localparam BANK_LAYER_W = LAYER_W + 1;
+  localparam MASK_HALF = MASK_WORDS / 2;
+  localparam OFFSET_HALF = OFFSET_ITEMS / 2;
+  localparam Z_HALF = NUM_LAYERS * Z_W;
+  localparam COPY_INDEX_W = NUM_LAYERS + 1;
+
+  // Epoch switch
+  localparam EPOCH_NUM_W = 8;
+  localparam DRAIN_CYCLES = `MSF_FRAME_DELAY * `MSF_XING_CYCLES;
+  localparam DRAIN_W = $clog2(DRAIN_CYCLES);
+  localparam [DRAIN_W-1:0] DRAIN_LAST = DRAIN_CYCLES - 1;
+
+  // STATUS bits
+  localparam STATUS_LIVE = 0;
+  localparam STATUS_DRAIN = 1;
+  localparam STATUS_COPY = 2;
+  localparam STATUS_INIT = 3;
+  localparam STATUS_ORBIT_REFUSED = 4;
+  localparam STATUS_APPLY_REFUSED = 5;
 
   // Register fields
   localparam integer COEF_LAST = COEF_BYTES - 1;
@@ -97,6 +116,8 @@ module msf_config #(
   localparam [6:0] COUNTER_COUNT = `MSF_NUM_COUNTERS;
   localparam [7:0] BUILD_VALUE = (NUM_LAYERS < 8) ? 8'd1 : 8'd0;
   localparam [BCID_W-1:0] ORBIT_MIN = `MSF_ORBIT_MIN;
+  localparam [BCID_W-1:0] ORBIT_RESET = `MSF_ORBIT_RESET;
+  localparam [7:0] ORBIT_RESET_LOW = ORBIT_RESET[7:0];
   localparam [ADDR_W-1:0] OFFSET_BASE = `MSF_REG_OFFSET_BASE;
   localparam [ADDR_W-1:0] OFFSET_END = `MSF_REG_Z_BASE;
   localparam [ADDR_W-1:0] Z_BASE = `MSF_REG_Z_BASE;
@@ -141,8 +162,8 @@ module msf_config #(
   localparam [RD_STATE_W-1:0] RD_REPLY = 3'd4;
 
   // Flop tables
-  reg     [            WORD_W-1:0] mask_mem              [  0:MASK_WORDS-1];
-  reg     [          OFFSET_W-1:0] offset_mem            [0:OFFSET_ITEMS-1];
+  reg     [            WORD_W-1:0] mask_mem                 [  0:MASK_WORDS-1];
+  reg     [          OFFSET_W-1:0] offset_mem               [0:OFFSET_ITEMS-1];
 
   // Banked registers
   reg     [  2*NUM_LAYERS*Z_W-1:0] z_pos_reg;
@@ -173,10 +194,23 @@ module msf_config #(
   reg                              scrub_next;
   reg                              orbit_refused_reg;
   reg                              orbit_refused_next;
+  reg                              apply_refused_reg;
+  reg                              apply_refused_next;
+  reg     [                   7:0] orbit_stage_reg;
+  reg     [                   7:0] orbit_stage_next;
+  reg     [                   7:0] bcr_stage_reg;
+  reg     [                   7:0] bcr_stage_next;
 
   // Epoch state and crossing table
   reg                              live_bank_reg;
-  reg     [           EPOCH_W-1:0] epoch_reg;
+  reg     [       EPOCH_NUM_W-1:0] epoch_reg;
+  reg                              apply_recent_reg;
+  reg                              apply_armed_reg;
+  reg                              epoch_first_reg;
+  reg                              drain_reg;
+  reg     [           DRAIN_W-1:0] drain_left_reg;
+  reg                              apply_accepted_valid_reg;
+  reg                              apply_refused_valid_reg;
   reg     [        XING_SLOTS-1:0] xing_bank_reg;
   reg     [        XING_SLOTS-1:0] xing_bank_next;
   reg     [XING_SLOTS*EPOCH_W-1:0] xing_epoch_reg;
@@ -203,6 +237,21 @@ module msf_config #(
   reg     [                   7:0] rd_data_next;
   reg                              rd_done_reg;
   reg                              rd_done_next;
+
+  // Bank copy
+  reg                              copy_reg;
+  reg                              copy_start_reg;
+  reg     [      COPY_INDEX_W-1:0] copy_index_reg;
+  reg                              copy_rd_valid_reg;
+  reg     [        NUM_LAYERS-1:0] copy_rd_mask_reg;
+  reg                              copy_wr_valid_reg;
+  reg     [        NUM_LAYERS-1:0] copy_wr_mask_reg;
+  reg     [        COEF_SET_W-1:0] copy_data_reg;
+
+  // Posted shadow write
+  reg                              post_valid_reg;
+  reg     [            ADDR_W-1:0] post_addr_reg;
+  reg     [                   7:0] post_data_reg;
 
   // Coefficient staging and initialization
   reg     [           STAGE_W-1:0] coef_stage_reg;
@@ -234,36 +283,53 @@ module msf_config #(
     end
   end
 
+  // Judge an apply at receipt
+  wire apply_take = apply_receive && !init_busy;
+  wire apply_busy = apply_recent_reg || apply_armed_reg || drain_reg || copy_reg;
+  wire apply_accept = apply_take && !apply_busy;
+  wire apply_refuse = apply_take && apply_busy;
+  wire epoch_switch = apply_load && apply_armed_reg;
+  wire freed_bank = !live_bank_reg;
+
+  // End the drain after 14 crossings, or at once on a resync
+  wire drain_end = drain_reg && (drain_left_reg == {DRAIN_W{1'b0}} || resync_load);
+
+  // Replay a posted write when the copy is over. It waits for a cycle in which
+  // no request or read decode needs the address decoder.
+  wire replay = post_valid_reg && !drain_reg && !copy_reg && !req_wr_reg && rd_state_reg != RD_DECODE;
+  wire [ADDR_W-1:0] access_addr = replay ? post_addr_reg : req_addr_reg;
+  wire [7:0] access_data = replay ? post_data_reg : req_data_reg;
+
   // Split the address into bank and offset
-  wire                         addr_global = req_addr_reg[`MSF_REG_GLOBAL_BIT];
-  wire                         addr_live = req_addr_reg[`MSF_REG_LIVE_BIT];
-  wire [           ADDR_W-1:0] bank_offset = {2'b00, req_addr_reg[`MSF_REG_LIVE_BIT-1:0]};
-  wire                         addr_bank = addr_live ? live_bank_reg : !live_bank_reg;
-  wire [                  9:0] offset_rel = bank_offset[9:0] - OFFSET_BASE[9:0];
+  wire addr_global = access_addr[`MSF_REG_GLOBAL_BIT];
+  wire addr_live = access_addr[`MSF_REG_LIVE_BIT];
+  wire [ADDR_W-1:0] bank_offset = {2'b00, access_addr[`MSF_REG_LIVE_BIT-1:0]};
+  wire addr_bank = addr_live ? live_bank_reg : !live_bank_reg;
+  wire [9:0] offset_rel = bank_offset[9:0] - OFFSET_BASE[9:0];
 
   // Fields of each table address
-  wire [                  2:0] mask_layer_field = bank_offset[8:6];
-  wire [                  5:0] mask_byte_field = bank_offset[5:0];
-  wire [                  2:0] offset_layer_field = offset_rel[9:7];
-  wire [                  5:0] offset_slope_field = offset_rel[6:1];
-  wire [                  2:0] z_layer_field = bank_offset[2:0];
-  wire [                  7:0] coef_mask_field = bank_offset[11:4];
-  wire [                  3:0] coef_byte = bank_offset[3:0];
-  wire [                  6:0] counter_field = req_addr_reg[7:1];
+  wire [2:0] mask_layer_field = bank_offset[8:6];
+  wire [5:0] mask_byte_field = bank_offset[5:0];
+  wire [2:0] offset_layer_field = offset_rel[9:7];
+  wire [5:0] offset_slope_field = offset_rel[6:1];
+  wire [2:0] z_layer_field = bank_offset[2:0];
+  wire [7:0] coef_mask_field = bank_offset[11:4];
+  wire [3:0] coef_byte = bank_offset[3:0];
+  wire [6:0] counter_field = access_addr[7:1];
 
-  wire [     BANK_LAYER_W-1:0] mask_bank_layer = {addr_bank, mask_layer_field[LAYER_W-1:0]};
-  wire [     BANK_LAYER_W-1:0] offset_bank_layer = {addr_bank, offset_layer_field[LAYER_W-1:0]};
-  wire [     BANK_LAYER_W-1:0] z_bank_layer = {addr_bank, z_layer_field[LAYER_W-1:0]};
+  wire [BANK_LAYER_W-1:0] mask_bank_layer = {addr_bank, mask_layer_field[LAYER_W-1:0]};
+  wire [BANK_LAYER_W-1:0] offset_bank_layer = {addr_bank, offset_layer_field[LAYER_W-1:0]};
+  wire [BANK_LAYER_W-1:0] z_bank_layer = {addr_bank, z_layer_field[LAYER_W-1:0]};
   wire [MASK_WORD_INDEX_W-1:0] mask_word = {mask_bank_layer, mask_byte_field[MASK_BYTE_W-1:2]};
-  wire [                  1:0] mask_lane = mask_byte_field[1:0];
-  wire [   OFFSET_INDEX_W-1:0] offset_item = {offset_bank_layer, offset_slope_field[SLOPE_W-1:0]};
-  wire [      COEF_ADDR_W-1:0] coef_addr = {addr_bank, coef_mask_field[NUM_LAYERS-1:0]};
-  wire [                  4:0] counter_index = counter_field[4:0];
+  wire [1:0] mask_lane = mask_byte_field[1:0];
+  wire [OFFSET_INDEX_W-1:0] offset_item = {offset_bank_layer, offset_slope_field[SLOPE_W-1:0]};
+  wire [COEF_ADDR_W-1:0] coef_addr = {addr_bank, coef_mask_field[NUM_LAYERS-1:0]};
+  wire [4:0] counter_index = counter_field[4:0];
 
   // Decode the target register
-  reg  [         TARGET_W-1:0] target;
-  reg  [                  3:0] target_byte;
-  reg                          target_wide;
+  reg [TARGET_W-1:0] target;
+  reg [3:0] target_byte;
+  reg target_wide;
 
   always @(*) begin
     target = T_NONE;
@@ -301,14 +367,14 @@ module msf_config #(
           default: target = T_NONE;
         endcase
       end
-    end else if (req_addr_reg[14:8] == 7'h01) begin
+    end else if (access_addr[14:8] == 7'h01) begin
       if (counter_field < COUNTER_COUNT) begin
         target = T_COUNTER;
-        target_byte = {3'b000, req_addr_reg[0]};
+        target_byte = {3'b000, access_addr[0]};
         target_wide = 1'b1;
       end
     end else begin
-      case (req_addr_reg)
+      case (access_addr)
         `MSF_REG_ID, `MSF_REG_ID + 16'd1: target = T_ID;
         `MSF_REG_BUILD: target = T_BUILD;
         `MSF_REG_ORBIT_LENGTH, `MSF_REG_ORBIT_LENGTH + 16'd1: target = T_ORBIT_LENGTH;
@@ -321,14 +387,37 @@ module msf_config #(
         default: target = T_NONE;
       endcase
       if (target == T_ID || target == T_ORBIT_LENGTH || target == T_BCR_VALUE) begin
-        target_byte = {3'b000, req_addr_reg[0]};
+        target_byte = {3'b000, access_addr[0]};
         target_wide = 1'b1;
       end
     end
   end
 
-  // Accept shadow writes only
-  wire write_now = req_wr_reg && !(!addr_global && addr_live);
+  // Post shadow writes while the banks are busy
+  wire addr_shadow = !addr_global && !addr_live;
+  wire bank_hold = drain_reg || copy_reg || post_valid_reg;
+  wire post_write = req_wr_reg && addr_shadow && bank_hold;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      post_valid_reg <= 1'b0;
+    end else if (post_write) begin
+      post_valid_reg <= 1'b1;
+    end else if (replay) begin
+      post_valid_reg <= 1'b0;
+    end
+  end
+
+  // Keep the first posted write, a second one cannot arrive at the I2C rate
+  always @(posedge clk) begin
+    if (post_write && !post_valid_reg) begin
+      post_addr_reg <= req_addr_reg;
+      post_data_reg <= req_data_reg;
+    end
+  end
+
+  // Accept shadow and global writes
+  wire write_now = replay || (req_wr_reg && !(!addr_global && addr_live) && !post_write);
   wire wr_mask = write_now && target == T_MASK;
   wire wr_offset = write_now && target == T_OFFSET;
   wire wr_coef = write_now && target == T_COEF;
@@ -340,8 +429,16 @@ module msf_config #(
       for (index = 0; index < MASK_WORDS; index = index + 1) begin
         mask_mem[index] <= {WORD_W{1'b0}};
       end
+    end else if (copy_start_reg) begin
+      for (index = 0; index < MASK_HALF; index = index + 1) begin
+        if (live_bank_reg) begin
+          mask_mem[index] <= mask_mem[index+MASK_HALF];
+        end else begin
+          mask_mem[index+MASK_HALF] <= mask_mem[index];
+        end
+      end
     end else if (wr_mask) begin
-      mask_mem[mask_word][mask_lane*8+:8] <= req_data_reg;
+      mask_mem[mask_word][mask_lane*8+:8] <= access_data;
     end
   end
 
@@ -351,11 +448,19 @@ module msf_config #(
       for (index = 0; index < OFFSET_ITEMS; index = index + 1) begin
         offset_mem[index] <= {OFFSET_W{1'b0}};
       end
+    end else if (copy_start_reg) begin
+      for (index = 0; index < OFFSET_HALF; index = index + 1) begin
+        if (live_bank_reg) begin
+          offset_mem[index] <= offset_mem[index+OFFSET_HALF];
+        end else begin
+          offset_mem[index+OFFSET_HALF] <= offset_mem[index];
+        end
+      end
     end else if (wr_offset) begin
       if (target_byte[0]) begin
-        offset_mem[offset_item][OFFSET_W-1:8] <= req_data_reg[OFFSET_W-9:0];
+        offset_mem[offset_item][OFFSET_W-1:8] <= access_data[OFFSET_W-9:0];
       end else begin
-        offset_mem[offset_item][7:0] <= req_data_reg;
+        offset_mem[offset_item][7:0] <= access_data;
       end
     end
   end
@@ -369,15 +474,28 @@ module msf_config #(
     min_layers_next = min_layers_reg;
     qual_layers_next = qual_layers_reg;
     qual_chi2_next = qual_chi2_reg;
+
+    // Copy the live bank into the freed bank
+    if (copy_start_reg) begin
+      z_pos_next[freed_bank*Z_HALF+:Z_HALF] = z_pos_reg[live_bank_reg*Z_HALF+:Z_HALF];
+      threshold_next[freed_bank*CFG4_W+:CFG4_W] = threshold_reg[live_bank_reg*CFG4_W+:CFG4_W];
+      cluster_width_next[freed_bank*CFG4_W+:CFG4_W] = cluster_width_reg[live_bank_reg*CFG4_W+:CFG4_W];
+      road_width_next[freed_bank*ROAD_W+:ROAD_W] = road_width_reg[live_bank_reg*ROAD_W+:ROAD_W];
+      min_layers_next[freed_bank*CFG4_W+:CFG4_W] = min_layers_reg[live_bank_reg*CFG4_W+:CFG4_W];
+      qual_layers_next[freed_bank*CFG4_W+:CFG4_W] = qual_layers_reg[live_bank_reg*CFG4_W+:CFG4_W];
+      qual_chi2_next[freed_bank*CHI2_CUT_W+:CHI2_CUT_W] = qual_chi2_reg[live_bank_reg*CHI2_CUT_W+:CHI2_CUT_W];
+    end
+
+    // Apply a register write
     if (write_now) begin
       case (target)
-        T_Z_POS: z_pos_next[z_bank_layer*Z_W+:Z_W] = req_data_reg;
-        T_THRESHOLD: threshold_next[addr_bank*CFG4_W+:CFG4_W] = req_data_reg[CFG4_W-1:0];
-        T_CLUSTER_WIDTH: cluster_width_next[addr_bank*CFG4_W+:CFG4_W] = req_data_reg[CFG4_W-1:0];
-        T_ROAD_WIDTH: road_width_next[addr_bank*ROAD_W+:ROAD_W] = req_data_reg;
-        T_MIN_LAYERS: min_layers_next[addr_bank*CFG4_W+:CFG4_W] = req_data_reg[CFG4_W-1:0];
-        T_QUAL_LAYERS: qual_layers_next[addr_bank*CFG4_W+:CFG4_W] = req_data_reg[CFG4_W-1:0];
-        T_QUAL_CHI2: qual_chi2_next[addr_bank*CHI2_CUT_W+:CHI2_CUT_W] = req_data_reg;
+        T_Z_POS: z_pos_next[z_bank_layer*Z_W+:Z_W] = access_data;
+        T_THRESHOLD: threshold_next[addr_bank*CFG4_W+:CFG4_W] = access_data[CFG4_W-1:0];
+        T_CLUSTER_WIDTH: cluster_width_next[addr_bank*CFG4_W+:CFG4_W] = access_data[CFG4_W-1:0];
+        T_ROAD_WIDTH: road_width_next[addr_bank*ROAD_W+:ROAD_W] = access_data;
+        T_MIN_LAYERS: min_layers_next[addr_bank*CFG4_W+:CFG4_W] = access_data[CFG4_W-1:0];
+        T_QUAL_LAYERS: qual_layers_next[addr_bank*CFG4_W+:CFG4_W] = access_data[CFG4_W-1:0];
+        T_QUAL_CHI2: qual_chi2_next[addr_bank*CHI2_CUT_W+:CHI2_CUT_W] = access_data;
         default: ;
       endcase
     end
@@ -404,7 +522,8 @@ module msf_config #(
   end
 
   // Write the global registers
-  reg [BCID_W-1:0] orbit_written;
+  wire [BCID_W-1:0] orbit_written = {access_data[BCID_W-9:0], orbit_stage_reg};
+  wire status_read = rd_state_reg == RD_DECODE && target == T_STATUS;
 
   always @(*) begin
     orbit_length_next = orbit_length_reg;
@@ -413,43 +532,50 @@ module msf_config #(
     watchdog_next = watchdog_reg;
     scrub_next = scrub_reg;
     orbit_refused_next = orbit_refused_reg;
+    apply_refused_next = apply_refused_reg;
+    orbit_stage_next = orbit_stage_reg;
+    bcr_stage_next = bcr_stage_reg;
 
-    // Judge an orbit length byte by the value it would leave
-    if (target_byte[0]) begin
-      orbit_written = {req_data_reg[BCID_W-9:0], orbit_length_reg[7:0]};
-    end else begin
-      orbit_written = {orbit_length_reg[BCID_W-1:8], req_data_reg};
-    end
-
-    // Clear the refusal flag when STATUS is read
-    if (rd_state_reg == RD_DECODE && target == T_STATUS) begin
+    // Clear the refusal flags when STATUS is read
+    if (status_read) begin
       orbit_refused_next = 1'b0;
+      apply_refused_next = 1'b0;
     end
 
+    // Flag a refused apply
+    if (apply_refuse) begin
+      apply_refused_next = 1'b1;
+    end
+
+    // Stage low bytes, commit on the high byte
     if (write_now) begin
       case (target)
         T_ORBIT_LENGTH: begin
-          if (orbit_written < ORBIT_MIN) begin
+          if (!target_byte[0]) begin
+            orbit_stage_next = access_data;
+          end else if (orbit_written < ORBIT_MIN) begin
             orbit_refused_next = 1'b1;
           end else begin
             orbit_length_next = orbit_written;
           end
         end
         T_BCR_VALUE: begin
-          if (target_byte[0]) begin
-            bcr_value_next[BCID_W-1:8] = req_data_reg[BCID_W-9:0];
+          if (!target_byte[0]) begin
+            bcr_stage_next = access_data;
           end else begin
-            bcr_value_next[7:0] = req_data_reg;
+            bcr_value_next = {access_data[BCID_W-9:0], bcr_stage_reg};
           end
         end
-        T_CAL_DELAY: cal_delay_next = req_data_reg;
-        T_WATCHDOG: watchdog_next = req_data_reg;
-        T_SCRUB: scrub_next = req_data_reg[0];
+        T_CAL_DELAY: cal_delay_next = access_data;
+        T_WATCHDOG: watchdog_next = access_data;
+        T_SCRUB: scrub_next = access_data[0];
         default: ;
       endcase
     end
   end
 
+  // The stages start at the low bytes of the reset values, so a lone high-byte
+  // write keeps the low byte
   always @(posedge clk) begin
     if (rst) begin
       orbit_length_reg <= `MSF_ORBIT_RESET;
@@ -458,6 +584,9 @@ module msf_config #(
       watchdog_reg <= 8'd0;
       scrub_reg <= 1'b1;
       orbit_refused_reg <= 1'b0;
+      apply_refused_reg <= 1'b0;
+      orbit_stage_reg <= ORBIT_RESET_LOW;
+      bcr_stage_reg <= 8'd0;
     end else begin
       orbit_length_reg <= orbit_length_next;
       bcr_value_reg <= bcr_value_next;
@@ -465,6 +594,9 @@ module msf_config #(
       watchdog_reg <= watchdog_next;
       scrub_reg <= scrub_next;
       orbit_refused_reg <= orbit_refused_next;
+      apply_refused_reg <= apply_refused_next;
+      orbit_stage_reg <= orbit_stage_next;
+      bcr_stage_reg <= bcr_stage_next;
     end
   end
 
@@ -472,7 +604,7 @@ module msf_config #(
   always @(*) begin
     coef_stage_next = coef_stage_reg;
     if (wr_coef && !coef_commit) begin
-      coef_stage_next[coef_byte*8+:8] = req_data_reg;
+      coef_stage_next[coef_byte*8+:8] = access_data;
     end
   end
 
@@ -504,11 +636,25 @@ module msf_config #(
   wire rd_coef_first = (rd_state_reg == RD_DECODE) && (target == T_COEF) && (target_byte == 4'd0);
   wire rd_issue = (rd_coef_first || (rd_state_reg == RD_WAIT_RAM)) && !coef_rd_valid;
   wire [COEF_ADDR_W-1:0] rd_issue_addr = (rd_state_reg == RD_WAIT_RAM) ? rd_coef_addr_reg : coef_addr;
-  wire ram_rd_en = coef_rd_valid || rd_issue;
-  wire [COEF_ADDR_W-1:0] ram_rd_addr = coef_rd_valid ? {coef_rd_bank, coef_rd_mask} : rd_issue_addr;
-  wire ram_wr_en = init_write || coef_commit;
-  wire [COEF_ADDR_W-1:0] ram_wr_addr = init_write ? init_addr_reg : coef_addr;
-  wire [ COEF_SET_W-1:0] ram_wr_data = init_write ? {COEF_SET_W{1'b0}} : {req_data_reg, coef_stage_reg};
+
+  // Copy one coefficient word in each cycle that the fitter and the register
+  // bus leave the read port free. The fitter leaves at least five cycles of
+  // every crossing, so the 256 words of the large build take about 460 cycles.
+  wire copy_reads_done = copy_index_reg[NUM_LAYERS];
+  wire copy_read = copy_reg && !copy_reads_done && !coef_rd_valid && !rd_issue;
+  wire copy_end = copy_reg && copy_reads_done && !copy_rd_valid_reg && !copy_wr_valid_reg;
+  wire [COEF_ADDR_W-1:0] copy_rd_addr = {live_bank_reg, copy_index_reg[NUM_LAYERS-1:0]};
+  wire [COEF_ADDR_W-1:0] copy_wr_addr = {freed_bank, copy_wr_mask_reg};
+
+  // Select the RAM requests, the fitter first
+  wire ram_rd_en = coef_rd_valid || rd_issue || copy_read;
+  wire [COEF_ADDR_W-1:0] ram_rd_addr = coef_rd_valid ? {coef_rd_bank, coef_rd_mask} :
+      rd_issue ? rd_issue_addr : copy_rd_addr;
+  wire ram_wr_en = init_write || copy_wr_valid_reg || coef_commit;
+  wire [COEF_ADDR_W-1:0] ram_wr_addr = init_write ? init_addr_reg :
+      copy_wr_valid_reg ? copy_wr_addr : coef_addr;
+  wire [COEF_SET_W-1:0] ram_wr_data = init_write ? {COEF_SET_W{1'b0}} :
+      copy_wr_valid_reg ? copy_data_reg : {access_data, coef_stage_reg};
 
   msf_ram_1r1w #(
       .DEPTH(COEF_WORDS),
@@ -526,7 +672,17 @@ module msf_config #(
   // Select the value of the addressed register
   reg [CNT_W-1:0] target_value;
   wire [WORD_W-1:0] mask_word_value = mask_mem[mask_word];
-  wire [7:0] status_value = {3'b000, orbit_refused_reg, init_busy, 1'b0, 1'b0, live_bank_reg};
+  reg [7:0] status_value;
+
+  always @(*) begin
+    status_value = 8'd0;
+    status_value[STATUS_LIVE] = live_bank_reg;
+    status_value[STATUS_DRAIN] = drain_reg;
+    status_value[STATUS_COPY] = copy_reg;
+    status_value[STATUS_INIT] = init_busy;
+    status_value[STATUS_ORBIT_REFUSED] = orbit_refused_reg;
+    status_value[STATUS_APPLY_REFUSED] = apply_refused_reg;
+  end
 
   always @(*) begin
     case (target)
@@ -547,7 +703,7 @@ module msf_config #(
       T_WATCHDOG: target_value = {8'd0, watchdog_reg};
       T_SCRUB: target_value = {15'd0, scrub_reg};
       T_STATUS: target_value = {8'd0, status_value};
-      T_EPOCH: target_value = {12'd0, epoch_reg};
+      T_EPOCH: target_value = {8'd0, epoch_reg};
       T_COUNTER: target_value = counters[counter_index*CNT_W+:CNT_W];
       default: target_value = {CNT_W{1'b0}};
     endcase
@@ -636,6 +792,98 @@ module msf_config #(
     end
   end
 
+  // Track an accepted apply until its load in the next crossing
+  always @(posedge clk) begin
+    if (rst) begin
+      apply_recent_reg <= 1'b0;
+      apply_armed_reg  <= 1'b0;
+    end else if (xing_start) begin
+      apply_recent_reg <= apply_accept;
+      apply_armed_reg  <= apply_recent_reg;
+    end else begin
+      apply_recent_reg <= apply_recent_reg || apply_accept;
+      apply_armed_reg  <= apply_armed_reg && !apply_load;
+    end
+  end
+
+  // Switch the live bank for crossing S
+  always @(posedge clk) begin
+    if (rst) begin
+      live_bank_reg <= 1'b0;
+      epoch_reg <= {EPOCH_NUM_W{1'b0}};
+      epoch_first_reg <= 1'b0;
+    end else if (epoch_switch) begin
+      live_bank_reg <= !live_bank_reg;
+      epoch_reg <= epoch_reg + 1'b1;
+      epoch_first_reg <= 1'b1;
+    end else if (xing_start) begin
+      epoch_first_reg <= 1'b0;
+    end
+  end
+
+  // Count the drain in cycles from phase 0 of S
+  always @(posedge clk) begin
+    if (rst) begin
+      drain_reg <= 1'b0;
+      drain_left_reg <= {DRAIN_W{1'b0}};
+    end else if (epoch_switch) begin
+      drain_reg <= 1'b1;
+      drain_left_reg <= DRAIN_LAST;
+    end else if (drain_end) begin
+      drain_reg <= 1'b0;
+    end else if (drain_reg) begin
+      drain_left_reg <= drain_left_reg - 1'b1;
+    end
+  end
+
+  // Step the bank copy
+  always @(posedge clk) begin
+    if (rst) begin
+      copy_reg <= 1'b0;
+      copy_start_reg <= 1'b0;
+      copy_index_reg <= {COPY_INDEX_W{1'b0}};
+      copy_rd_valid_reg <= 1'b0;
+      copy_wr_valid_reg <= 1'b0;
+    end else begin
+      copy_start_reg <= drain_end;
+      copy_rd_valid_reg <= copy_read;
+      copy_wr_valid_reg <= copy_rd_valid_reg;
+      if (drain_end) begin
+        copy_reg <= 1'b1;
+        copy_index_reg <= {COPY_INDEX_W{1'b0}};
+      end else begin
+        if (copy_end) begin
+          copy_reg <= 1'b0;
+        end
+        if (copy_read) begin
+          copy_index_reg <= copy_index_reg + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Register the copied word before its write
+  always @(posedge clk) begin
+    if (copy_read) begin
+      copy_rd_mask_reg <= copy_index_reg[NUM_LAYERS-1:0];
+    end
+    if (copy_rd_valid_reg) begin
+      copy_wr_mask_reg <= copy_rd_mask_reg;
+      copy_data_reg <= coef_rd_data;
+    end
+  end
+
+  // Report apply decisions to the counters
+  always @(posedge clk) begin
+    if (rst) begin
+      apply_accepted_valid_reg <= 1'b0;
+      apply_refused_valid_reg  <= 1'b0;
+    end else begin
+      apply_accepted_valid_reg <= apply_accept;
+      apply_refused_valid_reg  <= apply_refuse;
+    end
+  end
+
   // Record the bank and epoch of each crossing
   always @(*) begin
     xing_bank_next = xing_bank_reg;
@@ -643,15 +891,13 @@ module msf_config #(
     xing_epoch_first_next = xing_epoch_first_reg;
     if (xing_start) begin
       xing_bank_next[seq[XING_INDEX_W-1:0]] = live_bank_reg;
-      xing_epoch_next[seq[XING_INDEX_W-1:0]*EPOCH_W+:EPOCH_W] = epoch_reg;
-      xing_epoch_first_next[seq[XING_INDEX_W-1:0]] = 1'b0;
+      xing_epoch_next[seq[XING_INDEX_W-1:0]*EPOCH_W+:EPOCH_W] = epoch_reg[EPOCH_W-1:0];
+      xing_epoch_first_next[seq[XING_INDEX_W-1:0]] = epoch_first_reg;
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      live_bank_reg <= 1'b0;
-      epoch_reg <= {EPOCH_W{1'b0}};
       xing_bank_reg <= {XING_SLOTS{1'b0}};
       xing_epoch_reg <= {XING_SLOTS * EPOCH_W{1'b0}};
       xing_epoch_first_reg <= {XING_SLOTS{1'b0}};
@@ -687,6 +933,8 @@ module msf_config #(
 
   assign reg_rd_data = rd_data_reg;
   assign reg_rd_done = rd_done_reg;
+  assign apply_accepted_valid = apply_accepted_valid_reg;
+  assign apply_refused_valid = apply_refused_valid_reg;
   assign xing_bank = xing_bank_reg;
   assign xing_epoch = xing_epoch_reg;
   assign xing_epoch_first = xing_epoch_first_reg;
