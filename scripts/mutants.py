@@ -158,13 +158,19 @@ def run_one(row, enabled, timeout):
         content = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(content) or content[index].strip() != row["old"]:
-        return row["id"], "error", "line no longer matches the table"
+        matches = [number for number, text in enumerate(content) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row["id"], "error", "line is gone"
+        index = matches[0]
     content[index] = content[index].replace(row["old"], row["new"], 1)
     with open(target, "w") as handle:
         handle.write("\n".join(content))
 
     # Build, then run the catching test
-    build = run(f"make BUILD=build JOBS=2 {build_target(row['test'])}", cwd=work, timeout=timeout)
+    try:
+        build = run(f"make BUILD=build JOBS=2 {build_target(row['test'])}", cwd=work, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row["id"], "error", "build time-out"
     if build.returncode != 0:
         return row["id"], "error", "does not build"
     try:
