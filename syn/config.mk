@@ -1,0 +1,48 @@
+# Medway-SF flow configuration for ASAP7
+
+# Build and RTL snapshot
+MSF_BUILD ?= large
+MSF_RTL_DIR ?= build/synth/rtl
+
+# Design
+export PLATFORM = asap7
+export DESIGN_NAME = msf_top
+export DESIGN_NICKNAME = msf_$(MSF_BUILD)
+export VERILOG_FILES = $(patsubst rtl/%,$(MSF_RTL_DIR)/%,$(shell grep -h '\.v$$' $(MSF_RTL_DIR)/msf_large.f))
+export VERILOG_INCLUDE_DIRS = $(MSF_RTL_DIR)
+export VERILOG_DEFINES = -DMSF_ASAP7_MACROS
+export VERILOG_TOP_PARAMS = $(shell sed -n 's/^-G\([A-Z_]*\)=\([0-9]*\)$$/\1 \2/p' $(MSF_RTL_DIR)/msf_$(MSF_BUILD).f)
+export SDC_FILE = syn/constraints.sdc
+
+# Register file macros behind msf_ram_1r1w
+MSF_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(MSF_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MSF_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners, slow first
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_CANONICALIZE_TCL = syn/keep_units.tcl
+
+# Keep only the units marked by syn/keep_units.tcl. The threshold is set
+# above any module so that no other module keeps its hierarchy.
+export SYNTH_MINIMUM_KEEP_SIZE = 100000000
+
+# The strip masks and offsets (13,312 bits) are read on several ports or in
+# full every cycle, so they stay in flops and may exceed one macro.
+export SYNTH_MEMORY_MAX_BITS = 16384
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export MACRO_PLACE_HALO = 2 2
+
+export NUM_CORES ?= $(shell nproc)

@@ -1,0 +1,30 @@
+# Medway-SF timing constraints
+
+# Core clock, 360 MHz, in picoseconds
+set clk_period 2778
+set clk_port [get_ports clk]
+create_clock -name clk -period $clk_period $clk_port
+
+# Port budgets
+set input_max 1000
+set input_min 100
+set output_max 1000
+set output_min 0
+set non_clock_inputs [all_inputs -no_clocks]
+
+# Drive inputs from a buffer and load outputs with four buffer inputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $non_clock_inputs
+set_load 3.898 [all_outputs]
+
+# Synchronous inputs and outputs
+set_input_delay -clock clk -max $input_max $non_clock_inputs
+set_input_delay -clock clk -min $input_min $non_clock_inputs
+set_output_delay -clock clk -max $output_max [all_outputs]
+set_output_delay -clock clk -min $output_min [all_outputs]
+
+# The I2C clock and data pins are asynchronous to clk and only enter the
+# design through the msf_sync wrapper, so their paths are not timed.
+set_false_path -from [get_ports {i2c_scl i2c_sda}]
+
+# The synchronous reset keeps the port budgets above. Its net is buffered
+# only at placement, so reports taken before placement leave it out.

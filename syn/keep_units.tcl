@@ -1,0 +1,9 @@
+# Unit hierarchy for synthesis
+
+# Keep every unit of msf_top as its own module
+foreach unit {
+  msf_timer msf_config msf_intake_port msf_merge msf_voter msf_hitbuf
+  msf_collector msf_fitter msf_framer msf_counters
+} {
+  setattr -mod -set keep_hierarchy 1 "${unit}\$*"
+}
