@@ -9,6 +9,8 @@ SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
+comma := ,
+space := $(empty) $(empty)
 
 LARGE_F := rtl/msf_large.f
 SMALL_F := rtl/msf_small.f
@@ -17,7 +19,7 @@ SMALL_PARAMS := -GNUM_LAYERS=4 -GNUM_STRIPS=256 -GNUM_PORTS=2 -GNUM_SLOPES=32 \
 VERILATOR_TB := --binary --timing --assert -Wno-fatal -Irtl --x-assign unique --x-initial unique \
                 -O2 -CFLAGS -O1 --build-jobs $(JOBS)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-model mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-model mutants mutants-prove clean
 
 all: lint test elab
 
@@ -92,13 +94,21 @@ test-model:
 	$(PYTHON) dv/model/test_model.py
 
 -include dv/tb/top.mk
+include syn/synth.mk
 
 test: test-model test-unit test-top
 	@echo "test: all passed"
 
-# Planted faults, applied to copies of the RTL
+# Planted faults, applied to copies of the RTL, for units whose tests pass
+MUTANT_UNITS := voter collector fitter intake merge hitbuf timer framer counters config
+
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --units $(subst $(space),$(comma),$(strip $(MUTANT_UNITS)))
+
+# Equivalence proofs of the planted faults marked equivalent
+mutants-prove:
+	$(PYTHON) scripts/mutants.py prove M22
+	$(PYTHON) scripts/mutants.py prove M23
 
 clean:
 	rm -rf $(BUILD)

@@ -468,4 +468,7 @@ Protection
 Each upset-sensitive field named in the architecture carries parity today:
 queue entry type, sequence and bank, and the voter pipeline's address, bank
 and write enable. Triple voting of control state and SECDED tables are not yet
-built.
+built. When they are, every copy of a voted register must be its own instance
+of the voting primitive, kept in hierarchy through synthesis, because the
+three copies share clock, reset and next value and would otherwise be merged
+into one flop. The synthesis report must then show three flops per voted bit.

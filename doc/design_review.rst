@@ -106,15 +106,17 @@ interface specification and the design before the units were written.
        macro word, so the rule that maps large arrays to macros cannot hold.
      - minor
      - Arrays read wider than one macro word per cycle stay in flops.
-     - Not yet run. Synthesis of the full build has not been run.
+     - ``make synth`` reports flops and macros per unit (one run, on an
+       earlier snapshot of the RTL: 96,800 flops and 136 macros).
    * - DR-12
      - Four cycles between the vote deadline and the candidates are too few
        for 3x3 suppression and top four of 128.
      - minor
      - Candidates are due at cycle 104 and fits at 122, with the deadline
        kept at 90.
-     - Collector unit test (results within nine cycles of the close) and the
-       fixed-latency check of every top-level test. Timing not yet run.
+     - Collector unit test (results within nine cycles of the close), the
+       fixed-latency check of every top-level test, and ``make synth`` (the
+       collector's worst path has +1,367 ps of slack before placement).
    * - DR-13
      - Synthesis merges the three copies of a voted register, which share
        clock, reset and next value, so the netlist keeps one flop per bit.

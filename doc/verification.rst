@@ -85,7 +85,34 @@ after reset
 Burst at the end of the window (no frame lost)  ``burst``
 Flood of one port past the deadline, recovery   ``flood``
 Hits at both edges of an intercept bin          ``bin_edge``
-Loss at Poisson mean 6 over 100,000 crossings   ``loss`` (large build)
+Loss at Poisson mean 6 over 100,000 crossings   ``loss``, both builds
 Efficiency at 5% noise                          ``efficiency``
 Fit accuracy against NumPy                      every test with segments
+Epoch switch, drain, copy, refusal, posting     configuration unit test
+Crossing reset moving the BCID back (DR-18)     not yet possible, needs the fast-command decoder
+Resync with late hits of discarded crossings    not yet possible, needs the fast-command decoder
+Three flops per voted bit after synthesis       not yet possible, voting is not built
+Upset injection in voted and protected state    not yet possible, voting and SECDED are not built
 ==============================================  =====================================================
+
+Measures
+--------
+
+Loss. The loss run draws a Poisson cluster count of mean 6 for every
+crossing, takes eight of them from a track in half of the crossings with at
+least eight, and sends them with arrival jitter of 0 to 6 crossings. It fails
+on any queue drop, forced close, hit-buffer overflow or parity drop, and on any
+cycle in which the block held back a waiting hit. Hits that the front-end model
+itself delivers after the window (its two layers share one port) are counted
+as late by the block and predicted by the model, and the run reports their
+number.
+
+Efficiency. A track that hits at least 6 of 8 layers (3 of 4 in the small
+build) counts as found when one segment of its crossing was fitted to at least
+``MIN_LAYERS`` hits that lie within 1.5 strips of the track. The measure judges
+the finding. How close the fitted line lies to the track depends on the
+chamber's strip resolution and is not part of it.
+
+Fit accuracy. For every segment the checker repeats the least-squares fit of
+the segment's own hits in double precision with NumPy and compares slope and
+intercept in units of their least significant bits.

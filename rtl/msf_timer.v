@@ -83,9 +83,7 @@ module msf_timer (
       end
 
       // Push the new crossing, marked valid only once it is live
-      history_next = {
-        history_reg[HIST_W-ENTRY_W-1:0], !init_busy_next, bcr_count_next, bcid_next
-      };
+      history_next = {history_reg[HIST_W-ENTRY_W-1:0], !init_busy_next, bcr_count_next, bcid_next};
     end
   end
 

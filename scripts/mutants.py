@@ -93,6 +93,9 @@ def draw(args):
             if len(fields) >= 3 and not line.startswith("#"):
                 tests[fields[0]] = fields[2]
     lines = candidate_lines(units)
+    if os.path.exists(TABLE):
+        drawn = {(row["file"], row["old"]) for row in load_table()}
+        lines = [entry for entry in lines if (entry[1], entry[4].strip()) not in drawn]
     print(f"mutants: {len(lines)} candidate lines in {len(units)} units")
 
     # Shuffle each class once with a fixed random source
@@ -106,8 +109,7 @@ def draw(args):
 
     existing = 0
     if os.path.exists(TABLE):
-        with open(TABLE) as handle:
-            existing = sum(1 for line in handle if line.strip() and not line.startswith("#"))
+        existing = max((int(row["id"][1:]) for row in load_table()), default=0)
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "a") as handle:
         if existing == 0:
@@ -142,6 +144,8 @@ def build_target(test):
 def run_one(row, enabled, timeout):
     if row["unit"] not in enabled:
         return row["id"], "skipped", f"unit {row['unit']} not yet in CI"
+    if row["status"].startswith(("waived", "equivalent")):
+        return row["id"], row["status"].split(":")[0], row["status"].split(": ", 1)[-1]
     work = os.path.join("build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -185,6 +189,8 @@ def run_one(row, enabled, timeout):
 
 def run_all(args):
     rows = load_table()
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only.split(",")]
     enabled = set(args.units.split(",")) if args.units else set()
     print(f"mutants: {len(rows)} rows, units in CI: {', '.join(sorted(enabled)) or 'none'}")
     failures = 0
@@ -193,12 +199,33 @@ def run_all(args):
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             ident, status, detail = future.result()
-            waived = row["status"].startswith("waived")
+            waived = row["status"].startswith(("waived", "equivalent"))
             print(f"mutants: {ident} {row['unit']} {status} ({detail})", flush=True)
             if status in ("survived", "error") and not waived:
                 failures += 1
     if failures:
         print(f"FAIL: {failures} mutants survived or could not run")
+        return 1
+    print("PASS")
+    return 0
+
+
+def prove(args):
+    rows = {row["id"]: row for row in load_table()}
+    row = rows[args.id]
+    work = os.path.join("build", "mutants", row["id"])
+    os.makedirs(work, exist_ok=True)
+    with open(row["file"]) as handle:
+        content = handle.read()
+    if content.count(row["old"]) != 1:
+        sys.exit(f"FAIL: {row['id']} line is gone")
+    with open(os.path.join(work, os.path.basename(row["file"])), "w") as handle:
+        handle.write(content.replace(row["old"], row["new"], 1))
+    print(f"mutants: proving {row['id']} with dv/mutants/{row['id']}.eqy", flush=True)
+    result = run(f"eqy -f dv/mutants/{row['id']}.eqy -d build/eqy/{row['id']} -f", timeout=args.timeout)
+    print(result.stdout[-2000:])
+    if result.returncode != 0 or "DONE (PASS" not in result.stdout:
+        print(f"FAIL: {row['id']} not proved equivalent")
         return 1
     print("PASS")
     return 0
@@ -216,7 +243,13 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--only", default="")
+    prove_parser = sub.add_parser("prove")
+    prove_parser.add_argument("id")
+    prove_parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
+    if args.command == "prove":
+        return prove(args)
     if args.command == "draw":
         draw(args)
         return 0

@@ -14,6 +14,7 @@ module msf_intake_port_checker #(
     input [         11:0] s_hit_bcid,
     input [          2:0] s_hit_bcr,
     input                 init_busy,
+    input     [      7:0] first_live,
     input                 capture_valid,
     input                 request_valid,
     input                 late_valid,
@@ -124,6 +125,9 @@ module msf_intake_port_checker #(
           if (marker_seen_reg && (distance != 8'd1)) begin
             order_error = 1'b1;
           end
+          if (!marker_seen_reg && (marker_now_seq != first_live)) begin
+            order_error = 1'b1;
+          end
         end else if (marker_seen_reg && (distance[SEQ_W-1] || (distance == 8'd0))) begin
           order_error = 1'b1;
         end
@@ -175,6 +179,7 @@ bind msf_intake_port msf_intake_port_checker #(
     .s_hit_bcid     (s_hit_bcid),
     .s_hit_bcr      (s_hit_bcr),
     .init_busy      (init_busy),
+    .first_live     (first_live),
     .capture_valid  (capture_valid_reg),
     .request_valid  (request_valid_reg),
     .late_valid     (late_valid_reg),
