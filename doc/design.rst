@@ -242,9 +242,13 @@ The merge takes one cluster a cycle round-robin from ports whose head is a
 cluster of an open crossing. A close marker at a port head moves into that
 port's pending-marker register when it is free. When every port's pending
 marker holds crossing k, all are cleared and the close of k is issued on the
-same cycle as any cluster, so a close costs no vote cycle. Clusters of k + 1
-may be issued while a port waits with marker k pending, but no port passes
-two markers. In phase 8 of crossing k + 9 the merge force-closes k unless it
+same cycle as any cluster, so a close costs no vote cycle. A port with a
+pending marker may go on issuing the clusters behind it, but a cluster is
+issued only while its crossing is at most eight past the closed-through
+number, so it never reaches the accumulator or collector bank of a crossing
+that is still open, and never in the cycle that closes that bank. Ports that
+have not yet reached their pending marker are served first, because their
+clusters hold back the oldest close. In phase 8 of crossing k + 9 the merge force-closes k unless it
 has closed, so the forced close is in its output register in cycle 90. It keeps the closed-through number, starting at ``first_live -
 1``. An entry of a closed crossing at a port head is popped at once and a
 cluster so popped is reported as a queue drop. An entry that fails its parity
