@@ -241,12 +241,12 @@ module tb_top #(
     return int'($signed(raw[OFFSET_W-1:0]));
   endfunction
 
-  // Force the global registers that the test sets
+  // Deposit the global registers that the test sets
   task automatic load_globals();
     if (orbit_length != DefaultOrbit) begin
-      force dut.u_config.orbit_length = 12'(orbit_length);
-      $display("tb: orbit length forced to %0d in crossing %0d", orbit_length,
-               cycle_count / XingCycles);
+      dut.u_config.orbit_length_reg = 12'(orbit_length);
+      $display("tb: orbit length %0d deposited in crossing %0d phase %0d", orbit_length,
+               cycle_count / XingCycles, cycle_count % XingCycles);
     end
     u_receiver.orbit_length = orbit_length;
   endtask
@@ -731,7 +731,7 @@ module tb_top #(
   // Run initialization and load the configuration
   task automatic start_sequence();
     release_reset();
-    wait_cycle(XingCycles + 1);
+    wait_cycle(1);
     load_globals();
     wait_cycle(XingCycles * FirstLiveXing);
     load_tables();

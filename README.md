@@ -42,9 +42,13 @@ The test command is `.ci/run`. It runs these targets:
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | model self-test, unit tests, top-level tests of both builds |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
-| `make mutants` | planted faults of the units whose tests pass, each against its test |
+| `make mutants` | planted faults of the units whose tests pass, each against its test (26 of 30 killed, 2 proved equivalent, 2 waived) |
 
-Longer runs are `make loss` and `make efficiency`.
+Longer runs are `make loss` and `make efficiency`. `make synth` synthesizes
+the large build on ASAP7 through the OpenROAD flow (`FLOW_HOME` must point at
+it) and writes per-unit cells, flops, macros and the worst setup paths to
+`build/synth/report.txt`, and `make synth-small` does the same for the small
+build.
 
 ## Features
 
@@ -132,7 +136,8 @@ found so far. Nothing here fails CI.
   cycle although several lanes can fail in the same cycle.
 - A cluster dropped after its crossing's frame has left (possible only under
   sustained overload) is counted but flags no frame.
-- The planted-fault table has no rows in the configuration unit yet, and two
-  rows are waived as equivalent (M03, M10, with reasons in the table). With
-  planted faults the CI run takes about 25 minutes, more than its ten-minute
-  aim.
+- The planted-fault table has no rows in the configuration unit yet. Two rows
+  are waived (M03, M10) and two are proved equivalent by eqy (M22, M23,
+  `make mutants-prove`, which CI does not run), with reasons in the table.
+  With planted faults a CI run takes about 13 minutes on 8 cores, more than
+  its ten-minute aim.
