@@ -48,7 +48,7 @@ $(BUILD)/elab_%.ok: rtl/*.v rtl/*.vh rtl/*.f syn/elab.tcl
 	@touch $@
 
 # Unit tests of the hardest units
-UNIT_NAMES := voter collector fitter config
+UNIT_NAMES := voter collector fitter config merge
 UNIT_SEEDS := 1 2
 
 test-unit: $(foreach unit,$(UNIT_NAMES),unit-$(unit)-large unit-$(unit)-small)
@@ -85,6 +85,7 @@ UNIT_SMALL_voter := -GNUM_LAYERS=4 -GNUM_STRIPS=256 -GNUM_SLOPES=32 -GNUM_BINS=6
 UNIT_SMALL_collector := -GNUM_LAYERS=4 -GNUM_SLOPES=32 -GNUM_BINS=64 -GNUM_SEGMENTS=2
 UNIT_SMALL_fitter := -GNUM_LAYERS=4 -GNUM_STRIPS=256 -GNUM_SLOPES=32 -GNUM_BINS=64 -GNUM_SEGMENTS=2 -GLINK_W=16 -GHB_SLOTS=12
 UNIT_SMALL_config := -GNUM_LAYERS=4 -GNUM_STRIPS=256 -GNUM_PORTS=2 -GNUM_SLOPES=32 -GNUM_BINS=64
+UNIT_SMALL_merge := -GNUM_LAYERS=4 -GNUM_STRIPS=256 -GNUM_PORTS=2
 
 $(foreach unit,$(UNIT_NAMES),$(eval $(call UNIT_RULES,$(unit),small,$(UNIT_SMALL_$(unit)))))
 

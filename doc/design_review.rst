@@ -56,7 +56,8 @@ interface specification and the design before the units were written.
      - The merge keeps a closed-through number and pops every entry of a
        closed crossing at a port head, counting clusters as queue drops.
        Entries carry 8 sequence bits.
-     - ``flood`` (one port flooded past the deadline, then recovery).
+     - ``flood`` (one port flooded past the deadline, then recovery) and the
+       merge unit test (25 clusters ahead of one marker at cycle 63).
    * - DR-5
      - An upset turns a queued cluster into a marker and stalls the merge, or
        changes a write address and corrupts eight crossings.
@@ -64,7 +65,10 @@ interface specification and the design before the units were written.
      - Queue entry type, sequence and bank carry parity, and a failing entry is
        dropped and counted. The voter's address, bank and write enable carry
        parity, and a failing write is suppressed.
-     - No injection test yet. The parity paths are built.
+     - Merge unit test (a cluster turned into a marker and a marker with a
+       corrupt sequence, each dropped and counted with no other crossing
+       touched) and the voter unit test (an address upset in the write stage
+       suppressed). No injection test at the top level yet.
    * - DR-6
      - A crossing reset loads an earlier BCID, and a late hit of k - 1 maps
        into k + 2.

@@ -1,0 +1,696 @@
+// Merge unit testbench
+
+`include "msf_defs.vh"
+
+module tb_merge #(
+    parameter NUM_LAYERS = 8,
+    parameter NUM_STRIPS = 512,
+    parameter NUM_PORTS  = 4
+);
+
+  localparam LAYER_W = $clog2(NUM_LAYERS);
+  localparam STRIP_W = $clog2(NUM_STRIPS);
+  localparam CENT_W = STRIP_W + 3;
+  localparam ENTRY_W = CENT_W + 12;
+  localparam P = NUM_PORTS;
+
+  // Schedule
+  localparam XING_CYCLES = `MSF_XING_CYCLES;
+  localparam FIRST_LIVE = `MSF_INIT_XINGS;
+  localparam WINDOW_CLOSE = `MSF_CYC_CLOSE;
+  localparam DEADLINE = `MSF_CYC_DEADLINE;
+  localparam DEADLINE_XINGS = DEADLINE / XING_CYCLES;
+  localparam MAX_LATENESS = `MSF_MAX_LATENESS;
+  localparam CLUSTER_SPAN = 8;
+  localparam QUEUE_DEPTH = `MSF_FIFO_DEPTH;
+  localparam QUEUE_FILL_LIMIT = QUEUE_DEPTH - 4;
+  localparam MAX_MESSAGES = 30;
+  localparam CYCLE_LIMIT = 100000;
+
+  // Entry fields
+  localparam LAYER_BIT = CENT_W;
+  localparam BANK_BIT = CENT_W + 1;
+  localparam SEQ_LSB = CENT_W + 2;
+  localparam MARKER_BIT = CENT_W + 10;
+  localparam PARITY_BIT = CENT_W + 11;
+
+  // Entry outcomes
+  localparam int QUEUED = 0;
+  localparam int ISSUED = 1;
+  localparam int QUEUE_DROPPED = 2;
+  localparam int PARITY_DROPPED = 3;
+  localparam int MARKER_TAKEN = 4;
+
+  class entry_c;
+    int id;
+    int port;
+    bit marker;
+    int xing;
+    bit bank;
+    bit layer;
+    int centroid;
+    bit corrupt;
+    logic [ENTRY_W-1:0] bits;
+    int status;
+  endclass
+
+  // Clock and design under test
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  logic [P-1:0] head_valid;
+  logic [P*ENTRY_W-1:0] head_entry;
+  wire [P-1:0] head_pop;
+  logic [`MSF_PHASE_W-1:0] phase;
+  logic [7:0] seq;
+  logic [7:0] first_live;
+  logic init_busy;
+  logic vote_stall;
+  wire m_clu_valid;
+  wire [7:0] m_clu_seq;
+  wire m_clu_bank;
+  wire [LAYER_W-1:0] m_clu_layer;
+  wire [CENT_W-1:0] m_clu_centroid;
+  wire m_close_valid;
+  wire [7:0] m_close_seq;
+  wire [7:0] closed_through;
+  wire queue_drop_valid;
+  wire [7:0] queue_drop_seq;
+  wire forced_close_valid;
+  wire parity_drop_valid;
+
+  always #5 clk = ~clk;
+
+  msf_merge #(
+      .NUM_LAYERS(NUM_LAYERS),
+      .NUM_STRIPS(NUM_STRIPS),
+      .NUM_PORTS (NUM_PORTS)
+  ) dut (
+      .clk               (clk),
+      .rst               (rst),
+      .head_valid        (head_valid),
+      .head_entry        (head_entry),
+      .head_pop          (head_pop),
+      .phase             (phase),
+      .seq               (seq),
+      .first_live        (first_live),
+      .init_busy         (init_busy),
+      .vote_stall        (vote_stall),
+      .m_clu_valid       (m_clu_valid),
+      .m_clu_seq         (m_clu_seq),
+      .m_clu_bank        (m_clu_bank),
+      .m_clu_layer       (m_clu_layer),
+      .m_clu_centroid    (m_clu_centroid),
+      .m_close_valid     (m_close_valid),
+      .m_close_seq       (m_close_seq),
+      .closed_through    (closed_through),
+      .queue_drop_valid  (queue_drop_valid),
+      .queue_drop_seq    (queue_drop_seq),
+      .forced_close_valid(forced_close_valid),
+      .parity_drop_valid (parity_drop_valid)
+  );
+
+  // Port queues and planned writes
+  entry_c queues[P][$];
+  entry_c planned[int][$];
+  entry_c clusters[$];
+  entry_c popped_prev[$];
+  bit stall_plan[int];
+  bit stall_prev;
+  logic [P-1:0] pop_prev;
+
+  // Reference state of the current reset
+  int cycle = -1;
+  bit in_reset = 1'b1;
+  int last_close;
+  int last_marker;
+  bit xing_bank[int];
+  int markers_taken[int];
+  int close_cycle[int];
+  bit forced[int];
+  int queue_drops[int];
+  bit must_force[int];
+  bit may_force[int];
+  int parity_drops;
+  int issued_total;
+  int next_id = 0;
+  int errors = 0;
+  bit trace = 1'b0;
+
+  // Report a failure
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= MAX_MESSAGES) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  // Entry builders
+  function automatic logic [ENTRY_W-1:0] pack(bit marker, int xing, bit bank, bit layer,
+                                              int centroid);
+    logic [ENTRY_W-1:0] bits = '0;
+    logic [7:0] seq_bits = 8'(xing);
+    bits[CENT_W-1:0] = CENT_W'(centroid);
+    bits[LAYER_BIT] = layer;
+    bits[BANK_BIT] = bank;
+    bits[SEQ_LSB+:8] = seq_bits;
+    bits[MARKER_BIT] = marker;
+    bits[PARITY_BIT] = marker ^ (^seq_bits) ^ bank;
+    return bits;
+  endfunction
+
+  function automatic bit bank_of(int xing);
+    if (!xing_bank.exists(xing)) xing_bank[xing] = 1'($urandom);
+    return xing_bank[xing];
+  endfunction
+
+  function automatic entry_c make_cluster(int port, int xing);
+    entry_c e = new();
+    int first = $urandom_range(0, NUM_STRIPS - 1);
+    int last = first + $urandom_range(0, 3);
+    if (last > NUM_STRIPS - 1) last = NUM_STRIPS - 1;
+    e.id = next_id++;
+    e.port = port;
+    e.marker = 1'b0;
+    e.xing = xing;
+    e.bank = bank_of(xing);
+    e.layer = 1'($urandom);
+    e.centroid = (first + last) * 4;
+    e.bits = pack(1'b0, xing, e.bank, e.layer, e.centroid);
+    e.status = QUEUED;
+    return e;
+  endfunction
+
+  function automatic entry_c make_marker(int port, int xing);
+    entry_c e = new();
+    e.id = -1;
+    e.port = port;
+    e.marker = 1'b1;
+    e.xing = xing;
+    e.bank = bank_of(xing);
+    e.bits = pack(1'b1, xing, e.bank, 1'b0, 0);
+    e.status = QUEUED;
+    return e;
+  endfunction
+
+  // Plan writes into the port queues
+  function automatic void plan_cluster(int when, entry_c e);
+    planned[when].push_back(e);
+    clusters.push_back(e);
+  endfunction
+
+  function automatic void plan_markers(int xing);
+    for (int port = 0; port < P; port++) planned[XING_CYCLES*xing+WINDOW_CLOSE].push_back(
+          make_marker(port, xing));
+    if (xing > last_marker) last_marker = xing;
+  endfunction
+
+  // Light traffic of one crossing, written between two cycles of its window
+  function automatic void plan_light(int xing, int first_offset, int last_offset, int most,
+                                     int port0_most);
+    for (int port = 0; port < P; port++) begin
+      int count = $urandom_range(0, (port == 0) ? port0_most : most);
+      for (int i = 0; i < count; i++) begin
+        plan_cluster(XING_CYCLES * xing + $urandom_range(first_offset, last_offset),
+                     make_cluster(port, xing));
+      end
+    end
+    plan_markers(xing);
+  endfunction
+
+  // Drive the timer and the queue heads
+  function automatic void drive_inputs();
+    int xing = (cycle < 0) ? 0 : cycle / XING_CYCLES;
+    phase = (cycle < 0) ? '0 : `MSF_PHASE_W'(cycle % XING_CYCLES);
+    seq = 8'(xing);
+    first_live = 8'(FIRST_LIVE);
+    init_busy = in_reset || (xing < FIRST_LIVE);
+    vote_stall = !in_reset && stall_plan.exists(cycle);
+    for (int port = 0; port < P; port++) begin
+      head_valid[port] = !in_reset && (queues[port].size() > 0);
+      head_entry[port*ENTRY_W+:ENTRY_W] = head_valid[port] ? queues[port][0].bits :
+          ENTRY_W'({$urandom, $urandom});
+    end
+  endfunction
+
+  // Check the output register against the entries popped one cycle earlier
+  function automatic void check_outputs();
+    int closed_before = last_close;
+    entry_c popped_clusters[$];
+    entry_c popped_corrupt[$];
+
+    foreach (popped_prev[i]) begin
+      entry_c e = popped_prev[i];
+      if (e.corrupt) popped_corrupt.push_back(e);
+      else if (!e.marker) popped_clusters.push_back(e);
+      else begin
+        e.status = MARKER_TAKEN;
+        if (e.xing > closed_before) markers_taken[e.xing]++;
+      end
+    end
+
+    // Close
+    if (m_close_valid) begin
+      int xing = last_close + 1;
+      if (int'(m_close_seq) != (xing & 255)) begin
+        fail($sformatf("close of seq %0d, expected crossing %0d", m_close_seq, xing));
+      end
+      close_cycle[xing] = cycle;
+      if (trace) begin
+        $display("trace cycle %0d: close %0d%s, markers %0d", cycle, xing,
+                 forced_close_valid ? " forced" : "", markers_taken[xing]);
+      end
+      forced[xing] = forced_close_valid;
+      if (forced_close_valid && cycle != XING_CYCLES * xing + DEADLINE) begin
+        fail($sformatf("forced close of %0d in cycle %0d of it", xing,
+                       cycle - XING_CYCLES * xing));
+      end
+      if (!forced_close_valid && markers_taken[xing] != P) begin
+        fail($sformatf("normal close of %0d with %0d of %0d markers taken", xing,
+                       markers_taken[xing], P));
+      end
+      if (!forced_close_valid) begin
+        foreach (clusters[i]) begin
+          if (clusters[i].xing == xing && !clusters[i].corrupt && clusters[i].status != ISSUED) begin
+            fail($sformatf("normal close of %0d before its cluster %0d on port %0d", xing,
+                           clusters[i].id, clusters[i].port));
+          end
+        end
+      end
+      last_close = xing;
+    end else if (forced_close_valid) begin
+      fail("forced close without a close");
+    end
+
+    // Closed-through and deadline
+    if (cycle >= XING_CYCLES * FIRST_LIVE && int'(closed_through) != (last_close & 255)) begin
+      fail($sformatf("closed-through %0d, expected %0d", closed_through, last_close & 255));
+    end
+    if (cycle % XING_CYCLES == 0 && cycle / XING_CYCLES - DEADLINE_XINGS >= FIRST_LIVE &&
+        last_close < cycle / XING_CYCLES - DEADLINE_XINGS) begin
+      fail($sformatf("crossing %0d not closed by its deadline", cycle / XING_CYCLES -
+                                                                    DEADLINE_XINGS));
+      last_close = cycle / XING_CYCLES - DEADLINE_XINGS;
+    end
+
+    // Issued cluster
+    if (m_clu_valid) begin
+      int found = -1;
+      if (stall_prev) fail("cluster issued after a vote stall");
+      foreach (popped_clusters[i]) begin
+        entry_c e = popped_clusters[i];
+        if (found < 0 && int'(m_clu_seq) == (e.xing & 255) && m_clu_bank == e.bank &&
+            int'(m_clu_layer) == 2 * e.port + e.layer && int'(m_clu_centroid) == e.centroid) begin
+          found = i;
+        end
+      end
+      if (found < 0) begin
+        fail($sformatf("cluster seq %0d layer %0d centroid %0d was not popped", m_clu_seq,
+                       m_clu_layer, m_clu_centroid));
+      end else begin
+        entry_c e = popped_clusters[found];
+        popped_clusters.delete(found);
+        e.status = ISSUED;
+        issued_total++;
+        if (e.xing <= last_close) fail($sformatf("cluster of closed crossing %0d", e.xing));
+        if (e.xing - closed_before > CLUSTER_SPAN) begin
+          fail($sformatf("cluster of %0d with closed-through %0d", e.xing, closed_before));
+        end
+      end
+    end
+
+    // Queue drop
+    if (queue_drop_valid) begin
+      int found = -1;
+      foreach (popped_clusters[i]) begin
+        if (found < 0 && int'(queue_drop_seq) == (popped_clusters[i].xing & 255)) found = i;
+      end
+      if (found < 0) begin
+        fail($sformatf("queue drop of seq %0d without a popped cluster", queue_drop_seq));
+      end else begin
+        entry_c e = popped_clusters[found];
+        popped_clusters.delete(found);
+        e.status = QUEUE_DROPPED;
+        queue_drops[e.xing]++;
+        if (e.xing > last_close || !forced.exists(e.xing) || !forced[e.xing]) begin
+          fail($sformatf("queue drop of crossing %0d, which was not force-closed", e.xing));
+        end
+      end
+    end
+
+    // Parity drop
+    if (parity_drop_valid) begin
+      if (popped_corrupt.size() == 0) fail("parity drop without a corrupt entry");
+      else begin
+        popped_corrupt[0].status = PARITY_DROPPED;
+        void'(popped_corrupt.pop_front());
+        parity_drops++;
+      end
+    end
+
+    foreach (popped_clusters[i]) begin
+      fail($sformatf("cluster %0d of %0d on port %0d popped but neither issued nor dropped",
+                     popped_clusters[i].id, popped_clusters[i].xing, popped_clusters[i].port));
+    end
+    foreach (popped_corrupt[i]) begin
+      fail($sformatf("corrupt entry on port %0d popped without a parity drop",
+                     popped_corrupt[i].port));
+    end
+  endfunction
+
+  // One clock cycle
+  task automatic tick();
+    @(posedge clk);
+    #1;
+    cycle++;
+    rst = in_reset;
+    if (cycle > CYCLE_LIMIT) begin
+      $display("FAIL time-out after %0d cycles", cycle);
+      $fatal(1, "time-out");
+    end
+    if (!in_reset) check_outputs();
+    popped_prev.delete();
+
+    // Remove the entries popped last cycle
+    for (int port = 0; port < P; port++) begin
+      if (pop_prev[port]) void'(queues[port].pop_front());
+    end
+
+    // Write this cycle's entries
+    if (!in_reset && planned.exists(cycle)) begin
+      foreach (planned[cycle][i]) begin
+        entry_c e = planned[cycle][i];
+        queues[e.port].push_back(e);
+        if (queues[e.port].size() > QUEUE_DEPTH) begin
+          fail($sformatf("testbench overfilled port %0d", e.port));
+        end
+      end
+      planned.delete(cycle);
+    end
+    drive_inputs();
+
+    // Sample the pops of this cycle
+    @(negedge clk);
+    stall_prev = vote_stall;
+    pop_prev = head_pop & head_valid;
+    for (int port = 0; port < P; port++) begin
+      if (pop_prev[port]) popped_prev.push_back(queues[port][0]);
+    end
+  endtask
+
+  // Reset and forget the previous case
+  task automatic reset_dut();
+    in_reset = 1'b1;
+    rst = 1'b1;
+    for (int port = 0; port < P; port++) queues[port].delete();
+    planned.delete();
+    clusters.delete();
+    stall_plan.delete();
+    xing_bank.delete();
+    markers_taken.delete();
+    close_cycle.delete();
+    forced.delete();
+    queue_drops.delete();
+    must_force.delete();
+    may_force.delete();
+    parity_drops = 0;
+    issued_total = 0;
+    last_close = FIRST_LIVE - 1;
+    last_marker = FIRST_LIVE - 1;
+    pop_prev = '0;
+    popped_prev.delete();
+    cycle = -4;
+    repeat (3) tick();
+    in_reset = 1'b0;
+  endtask
+
+  task automatic run_to(int xing);
+    while (cycle < XING_CYCLES * xing) tick();
+  endtask
+
+  // Markers for idle crossings, then run until they close
+  task automatic drain(int xings);
+    int start = last_marker + 1;
+    for (int xing = start; xing < start + xings; xing++) plan_markers(xing);
+    run_to(start + xings + DEADLINE_XINGS);
+  endtask
+
+  // Every cluster accounted, every crossing closed once
+  task automatic check_case(string name, bit any_forced, int expect_parity);
+    int forced_count = 0;
+    int drop_count = 0;
+    int queued = 0;
+    foreach (clusters[i]) begin
+      if (clusters[i].status == QUEUED) queued++;
+      if (clusters[i].corrupt && clusters[i].status != PARITY_DROPPED) begin
+        fail($sformatf("%s: corrupt cluster %0d not dropped for parity", name, clusters[i].id));
+      end
+    end
+    if (queued != 0) fail($sformatf("%s: %0d clusters never left their queue", name, queued));
+    for (int xing = FIRST_LIVE; xing <= last_marker; xing++) begin
+      if (!close_cycle.exists(xing)) fail($sformatf("%s: crossing %0d never closed", name, xing));
+      else if (forced[xing]) begin
+        forced_count++;
+        if (!any_forced && !must_force.exists(xing) && !may_force.exists(xing)) begin
+          fail($sformatf("%s: crossing %0d force-closed", name, xing));
+        end
+      end
+      if (queue_drops.exists(xing)) drop_count += queue_drops[xing];
+    end
+    foreach (must_force[xing]) begin
+      if (!(close_cycle.exists(xing) && forced[xing])) begin
+        fail($sformatf("%s: crossing %0d not force-closed", name, xing));
+      end
+    end
+    if (expect_parity >= 0 && parity_drops != expect_parity) begin
+      fail($sformatf("%s: %0d parity drops, expected %0d", name, parity_drops, expect_parity));
+    end
+    $display("%s: %0d clusters, %0d issued, %0d forced closes, %0d queue drops, %0d parity drops, %0d errors",
+             name, clusters.size(), issued_total, forced_count, drop_count, parity_drops, errors);
+  endtask
+
+  // Find the crossings that the backlog at the forced close of k can make late
+  function automatic void mark_backlog(int k);
+    for (int later = k + 1; later < k + DEADLINE_XINGS; later++) begin
+      int slowest = 0;
+      int live_clusters = 0;
+      bit written = 1'b1;
+      for (int port = 0; port < P; port++) begin
+        int position = -1;
+        foreach (queues[port][i]) begin
+          if (position < 0 && queues[port][i].marker && queues[port][i].xing == later) position = i;
+          if (position < 0 && !queues[port][i].marker && queues[port][i].xing > k) live_clusters++;
+        end
+        if (position < 0) written = 1'b0;
+        else if (position + 1 > slowest) slowest = position + 1;
+      end
+      if (live_clusters + 1 > slowest) slowest = live_clusters + 1;
+
+      // Allow one cycle per earlier close and two for the pending register and output
+      if (written && slowest + (later - k) + 2 > XING_CYCLES * (later - k)) begin
+        may_force[later] = 1'b1;
+        $display("flood: crossing %0d needs at least %0d cycles after the forced close, may be force-closed",
+                 later, slowest);
+      end
+    end
+  endfunction
+
+  // DR-4: one port flooded past the deadline, then recovery
+  task automatic run_flood();
+    int k = FIRST_LIVE + 8;
+    int k_total = 0;
+    int k_issued = 0;
+    int k_dropped = 0;
+    $display("flood: port 0 holds 25 clusters of crossing %0d at its window close", k);
+    reset_dut();
+
+    // Light traffic that is out before the flood
+    for (int xing = FIRST_LIVE; xing < k; xing++) begin
+      int last_offset = XING_CYCLES * (k - xing) + 40;
+      plan_light(xing, 0, (last_offset < 62) ? last_offset : 62, 2, 2);
+    end
+
+    // Hold the merge while the flood is written
+    for (int t = 48; t <= 62; t++) stall_plan[XING_CYCLES*k+t] = 1'b1;
+    for (int i = 0; i < 25; i++) plan_cluster(XING_CYCLES * k + 50 + i / 2, make_cluster(0, k));
+    for (int port = 1; port < P; port++) begin
+      for (int i = 0; i < 3; i++) plan_cluster(XING_CYCLES * k + 55 + i, make_cluster(port, k));
+    end
+    plan_markers(k);
+    must_force[k] = 1'b1;
+
+    // Normal traffic, on port 0 only once its flood is written
+    for (int xing = k + 1; xing < k + 24; xing++) begin
+      int first_offset = XING_CYCLES * (k - xing) + WINDOW_CLOSE;
+      if (first_offset < 0) first_offset = 0;
+      for (int port = 0; port < P; port++) begin
+        int count = $urandom_range(0, 3);
+        for (int i = 0; i < count; i++) begin
+          plan_cluster(XING_CYCLES * xing + $urandom_range((port == 0) ? first_offset : 0, 62),
+                       make_cluster(port, xing));
+        end
+      end
+      plan_markers(xing);
+    end
+    run_to(k + DEADLINE_XINGS);
+    mark_backlog(k);
+    run_to(k + 24);
+    drain(4);
+
+    foreach (clusters[i]) begin
+      if (clusters[i].xing == k) begin
+        k_total++;
+        if (clusters[i].status == ISSUED) k_issued++;
+        if (clusters[i].status == QUEUE_DROPPED) begin
+          k_dropped++;
+          if (clusters[i].port != 0) begin
+            fail($sformatf("flood: cluster of %0d dropped on port %0d", k, clusters[i].port));
+          end
+        end
+      end
+    end
+    if (close_cycle.exists(k) && close_cycle[k] != XING_CYCLES * k + DEADLINE) begin
+      fail($sformatf("flood: close of %0d in cycle %0d of it", k, close_cycle[k] -
+                                                                   XING_CYCLES * k));
+    end
+    if (k_dropped == 0 || k_issued + k_dropped != k_total) begin
+      fail($sformatf("flood: %0d clusters of %0d, %0d issued, %0d dropped", k_total, k, k_issued,
+                     k_dropped));
+    end
+    $display("flood: crossing %0d closed in cycle %0d, %0d of %0d clusters issued, %0d dropped", k,
+             close_cycle.exists(k) ? close_cycle[k] - XING_CYCLES * k : -1, k_issued, k_total,
+             k_dropped);
+    check_case("flood", 1'b0, 0);
+  endtask
+
+  // DR-5: entries that fail parity
+  task automatic run_parity();
+    int k = FIRST_LIVE + 6;
+    entry_c e;
+    $display("parity: corrupt entries around crossing %0d", k);
+    reset_dut();
+    for (int xing = FIRST_LIVE; xing < k + 16; xing++) begin
+      if (xing == k) begin
+        for (int port = 0; port < P; port++) begin
+          plan_cluster(XING_CYCLES * k + $urandom_range(0, 60), make_cluster(port, k));
+        end
+
+        // Marker of port 0 with one sequence bit flipped
+        for (int port = 0; port < P; port++) begin
+          e = make_marker(port, k);
+          if (port == 0) begin
+            e.bits[SEQ_LSB+2] = ~e.bits[SEQ_LSB+2];
+            e.corrupt = 1'b1;
+          end
+          planned[XING_CYCLES*k+WINDOW_CLOSE].push_back(e);
+        end
+      end else begin
+        plan_light(xing, 0, 62, 2, 2);
+      end
+
+      // Cluster of k + 3 turned into a marker
+      if (xing == k + 3) begin
+        e = make_cluster(P - 1, xing);
+        e.bits[MARKER_BIT] = 1'b1;
+        e.corrupt = 1'b1;
+        plan_cluster(XING_CYCLES * xing + 20, e);
+      end
+
+      // Cluster of k + 5 with its parity bit flipped
+      if (xing == k + 5) begin
+        e = make_cluster(0, xing);
+        e.bits[PARITY_BIT] = ~e.bits[PARITY_BIT];
+        e.corrupt = 1'b1;
+        plan_cluster(XING_CYCLES * xing + 30, e);
+      end
+    end
+    must_force[k] = 1'b1;
+    run_to(k + 16);
+    drain(4);
+    if (close_cycle.exists(k) && close_cycle[k] != XING_CYCLES * k + DEADLINE) begin
+      fail($sformatf("parity: close of %0d in cycle %0d of it", k, close_cycle[k] -
+                                                                    XING_CYCLES * k));
+    end
+    check_case("parity", 1'b0, 3);
+  endtask
+
+  // Random traffic up to one cluster per cycle, with stall pulses
+  task automatic run_random(int xings);
+    int stop;
+    int report = 0;
+    int load_pct = 90;
+    $display("random: %0d crossings", xings);
+    reset_dut();
+    run_to(FIRST_LIVE);
+    stop = FIRST_LIVE + xings;
+    while (cycle < XING_CYCLES * stop) begin
+      int xing = cycle / XING_CYCLES;
+      int when = cycle + 1;
+
+      // Change the load every 40 crossings
+      if (cycle % (40 * XING_CYCLES) == 0) begin
+        case ($urandom_range(0, 3))
+          0: load_pct = 50;
+          1: load_pct = 90;
+          2: load_pct = 100;
+          default: load_pct = 120;
+        endcase
+      end
+
+      // Markers of the crossing whose window closes next cycle
+      if (when % XING_CYCLES == WINDOW_CLOSE % XING_CYCLES && (when - WINDOW_CLOSE) / XING_CYCLES >= FIRST_LIVE
+          && when >= WINDOW_CLOSE) begin
+        plan_markers((when - WINDOW_CLOSE) / XING_CYCLES);
+      end
+
+      // Clusters of recent crossings
+      for (int n = 0; n < 2; n++) begin
+        int roll = $urandom_range(0, 99);
+        if (roll < load_pct - 100 * n) begin
+          int port = $urandom_range(0, P - 1);
+          int late = ($urandom_range(0, 3) == 0) ? $urandom_range(0, MAX_LATENESS) : 0;
+          int target = when / XING_CYCLES - late;
+          if (target >= FIRST_LIVE && when - XING_CYCLES * target < WINDOW_CLOSE &&
+              queues[port].size() < QUEUE_FILL_LIMIT) begin
+            plan_cluster(when, make_cluster(port, target));
+          end
+        end
+      end
+
+      // Stall pulses
+      if ($urandom_range(0, 99) < 3) begin
+        int length = $urandom_range(1, 3);
+        for (int t = 0; t < length; t++) stall_plan[when+t] = 1'b1;
+      end
+
+      tick();
+      if ((xing - FIRST_LIVE) / 50 > report) begin
+        report = (xing - FIRST_LIVE) / 50;
+        $display("random: %0d crossings, %0d clusters issued, %0d errors", xing - FIRST_LIVE,
+                 issued_total, errors);
+      end
+    end
+    drain(4);
+    check_case("random", 1'b1, 0);
+  endtask
+
+  initial begin
+    static int seed = 1;
+    static int xings = 400;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    else void'($urandom(seed));
+    void'($value$plusargs("xings=%d", xings));
+    trace = $test$plusargs("trace");
+    $display("tb_merge: L=%0d strips=%0d P=%0d seed %0d", NUM_LAYERS, NUM_STRIPS, NUM_PORTS, seed);
+
+    run_flood();
+    run_parity();
+    run_random(xings);
+
+    if (errors == 0) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("FAIL %0d errors", errors);
+      $fatal(1, "merge test failed");
+    end
+  end
+
+endmodule
