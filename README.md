@@ -108,9 +108,9 @@ found so far. Nothing here fails CI.
 - The watchdog is not built, so the forced-stall test of DR-1 does not exist.
 - Triple voting, SECDED tables, scrub and the upset counters are not built.
   `VOTE_MISMATCHES`, `ECC_CORRECTED` and `ECC_UNCORRECTABLE` stay zero and the
-  TABLE flag is never set. No upset-injection test exists, so the parity on
-  queue entries and on the voter's write fields is exercised only by the voter
-  unit test and the design's own checkers.
+  TABLE flag is never set. No upset-injection test exists at the top level,
+  so the parity on queue entries and on the voter's write fields is exercised
+  only by the merge and voter unit tests.
 - No test yet shows DR-18 (a crossing reset that moves the BCID back), because
   it needs the crossing-reset command.
 - Coverage and formal targets are not yet part of the flow, and `make pnr` has
