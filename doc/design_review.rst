@@ -82,9 +82,10 @@ interface specification and the design before the units were written.
        and apply revert earlier settings.
      - serious
      - The live bank is copied into the freed bank after the drain.
-     - Configuration unit test (two partial updates, each applied, the second
-       epoch holding both). The apply command is not yet reachable from the
-       pins.
+     - Configuration unit test and the top-level ``epoch`` test (two partial
+       updates, each applied, the second epoch holding both). The top-level
+       test drives the configuration unit's apply inputs, because the apply
+       command is not yet reachable from the pins.
    * - DR-8
      - A resync during a drain discards crossing S - 1, so a drain waiting for
        its frame never ends and every later apply is refused.

@@ -62,11 +62,20 @@ Record                                                     Written when
 ``T <xing> <intercept> <slope> <mask>``                    truth of a track of crossing xing (decimal floats, 1/8
                                                            strips and 1/8 strips per z unit; mask of layers
                                                            hit, hexadecimal)
+``A <xing>``                                               an apply is received in crossing xing
+``U <xing> <bank> <offset> <byte>``                        a bank byte is deposited in crossing xing
 ``N <index> <value>``                                      a counter value at the end of the run (index in
                                                            hexadecimal)
 ``C <option>``                                             a check option of the test: ``noframes``
                                                            (overflow tests), ``efficiency``, ``fit``
 =========================================================  ===================================================
+
+The model takes the bank and epoch of every crossing from the ``A`` and ``U``
+records. Because the fast-command decoder is not built yet, the testbench
+forces the apply inputs of ``msf_config`` instead of sending the command, and
+it deposits bytes only into the shadow bank, well away from an epoch boundary
+or a copy. The model cannot place the end of a copy exactly, so an apply
+received less than 520 cycles after a drain ends fails the check.
 
 Test plan
 ---------
@@ -89,6 +98,8 @@ Loss at Poisson mean 6 over 100,000 crossings   ``loss``, both builds
 Efficiency at 5% noise                          ``efficiency``
 Fit accuracy against NumPy                      every test with segments
 Epoch switch, drain, copy, refusal, posting     configuration unit test
+Epoch switch under traffic, refused apply,      ``epoch``, both builds
+partial updates carried by the copy
 Crossing reset moving the BCID back (DR-18)     not yet possible, needs the fast-command decoder
 Resync with late hits of discarded crossings    not yet possible, needs the fast-command decoder
 Three flops per voted bit after synthesis       not yet possible, voting is not built

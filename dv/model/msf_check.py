@@ -20,6 +20,8 @@ MISMATCH_DETAIL = 5
 ERROR_DETAIL = 10
 PROGRESS_STEP = 20000
 REQUIRED_COUNTERS = (0, 1, 2, 3, 4, 5)
+APPLIES = 12
+APPLIES_REFUSED = 13
 
 
 class LogError(Exception):
@@ -36,6 +38,8 @@ class Run:
         self.duplicates = []
         self.truths = []
         self.counters = {}
+        self.applies = []
+        self.updates = []
 
 
 class Log:
@@ -106,6 +110,15 @@ def parse_log(path, build):
                 elif tag == "T" and len(fields) == 5:
                     current.truths.append((int(fields[1]), float(fields[2]), float(fields[3]),
                                            int(fields[4], 16)))
+                elif tag == "A" and len(fields) == 2:
+                    current.applies.append(int(fields[1]))
+                elif tag == "U" and len(fields) == 5:
+                    bank = int(fields[2], 16)
+                    offset = int(fields[3], 16)
+                    value = int(fields[4], 16)
+                    if bank not in (0, 1) or not 0 <= offset < msf.BANK_BYTES or not 0 <= value <= 0xFF:
+                        raise LogError("bank byte out of range")
+                    current.updates.append((int(fields[1]), bank, offset, value))
                 elif tag == "N" and len(fields) == 3:
                     index = int(fields[1], 16)
                     if index >= msf.COUNTER_BASE:
@@ -226,13 +239,14 @@ class Checker:
     # Targets
 
     def measure_fit(self, model, result, frame):
-        bank = model.bank
+        bank = model.bank_of(result.crossing)
         for index in range(min(frame["count"], self.build.segments)):
             fields = frame["segments"][index]
             if fields["slope_bin"] >= self.build.slopes or fields["intercept_bin"] >= self.build.bins:
                 self.fit_mask_mismatches += 1
                 continue
-            chosen = model.choose_hits(fields["slope_bin"], fields["intercept_bin"], result.hit_buffer)
+            chosen = model.choose_hits(fields["slope_bin"], fields["intercept_bin"], result.hit_buffer,
+                                       bank)
             mask = sum(1 << layer for layer in chosen)
             if mask != fields["mask"]:
                 self.fit_mask_mismatches += 1
@@ -262,7 +276,6 @@ class Checker:
         # A track is found when one segment of its frame was fitted to at
         # least MIN_LAYERS hits that lie on the track, so the measure judges
         # the finding and leaves resolution to the fit target.
-        bank = model.bank
         for crossing, intercept, slope, mask in run.truths:
             if bin(mask).count("1") < self.build.track_layers:
                 continue
@@ -272,11 +285,13 @@ class Checker:
                 self.efficiency_excluded += 1
                 continue
             self.efficiency_total += 1
+            bank = model.bank_of(crossing)
             for index in range(min(frame["count"], self.build.segments)):
                 fields = frame["segments"][index]
                 if fields["slope_bin"] >= self.build.slopes or fields["intercept_bin"] >= self.build.bins:
                     continue
-                chosen = model.choose_hits(fields["slope_bin"], fields["intercept_bin"], result.hit_buffer)
+                chosen = model.choose_hits(fields["slope_bin"], fields["intercept_bin"], result.hit_buffer,
+                                           bank)
                 on_track = sum(1 for layer, centroid in chosen.items()
                                if abs(centroid - (intercept + slope * bank.z_pos[layer]))
                                <= EFFICIENCY_HIT_DISTANCE)
@@ -286,7 +301,7 @@ class Checker:
 
     # Counters
 
-    def check_counters(self, run, index, intake, results, logged):
+    def check_counters(self, run, index, intake, results, logged, schedule):
         if not run.counters:
             return
         self.counter_records += len(run.counters)
@@ -303,6 +318,8 @@ class Checker:
         expected = {
             0: (min(intake.late_hits, limit),) * 2,
             1: (min(intake.out_of_window_hits, limit),) * 2,
+            APPLIES: (min(len(schedule.accepted), limit),) * 2,
+            APPLIES_REFUSED: (min(len(schedule.refused), limit),) * 2,
         }
         queue_drops = seen.get(2)
         if not self.noframes:
@@ -329,7 +346,8 @@ class Checker:
             else:
                 self.counter_mismatches += 1
                 self.fail(f"run {index}: counter {name} = {value}, expected {text}")
-        for counter in REQUIRED_COUNTERS:
+        required = REQUIRED_COUNTERS + ((APPLIES, APPLIES_REFUSED) if run.applies else ())
+        for counter in required:
             if counter not in seen:
                 self.fail(f"run {index}: counter {msf.COUNTER_NAMES[counter]} not logged")
 
@@ -349,10 +367,51 @@ class Checker:
 
     # Runs
 
+    def start_schedule(self, model, run, index):
+        schedule = model.start_run(run.applies, run.updates)
+        if run.updates:
+            print(f"check: run {index}: {len(run.updates)} bank bytes deposited")
+        for crossing in schedule.ignored:
+            print(f"check: run {index}: apply in crossing {crossing} ignored in initialization")
+        for crossing in schedule.refused:
+            print(f"check: run {index}: apply in crossing {crossing} refused")
+        for epoch in schedule.epochs[1:]:
+            print(f"check: run {index}: epoch {epoch.number} from crossing {epoch.start} "
+                  f"in bank {epoch.physical}")
+        for problem in schedule.problems:
+            self.fail(f"run {index}: {problem}")
+        return schedule
+
+    def check_epoch_changes(self, model, run, index, intake, results):
+        """Report how many frames of each new epoch the switch changed."""
+        schedule = model.schedule
+        for position, epoch in enumerate(schedule.epochs[1:], 1):
+            end = (schedule.epochs[position + 1].start if position + 1 < len(schedule.epochs)
+                   else max(results, default=epoch.start) + 1)
+            previous = schedule.epochs[position - 1]
+            changed = 0
+            compared = 0
+            for crossing in range(epoch.start, end):
+                result = results.get(crossing)
+                if result is None or not result.predictable:
+                    continue
+                epoch.bank, saved = previous.bank, epoch.bank
+                try:
+                    old = model.crossing(crossing, intake)
+                finally:
+                    epoch.bank = saved
+                compared += 1
+                if old.segments and [segment.fields() for segment in old.segments] != \
+                        [segment.fields() for segment in result.segments]:
+                    changed += 1
+            print(f"check: run {index}: epoch {epoch.number}: {changed} of {compared} frames "
+                  "differ in their segments from the previous bank")
+
     def check_run(self, model, run, index):
         build = self.build
         print(f"check: run {index} (line {run.line}): {len(run.hits)} hits, "
               f"{len(run.frames)} frames, {len(run.truths)} truth tracks")
+        schedule = self.start_schedule(model, run, index)
         intake = model.intake(run.hits)
         self.late_hits = intake.late_hits
         self.out_of_window_hits = intake.out_of_window_hits
@@ -424,8 +483,10 @@ class Checker:
             print(f"check: run {index}: {self.unpredictable - unpredictable} crossings overflow the hit buffer, "
                   "their segments are not compared")
 
+        if len(schedule.epochs) > 1:
+            self.check_epoch_changes(model, run, index, intake, results)
         self.measure_efficiency(run, decoded, model, results)
-        self.check_counters(run, index, intake, results, logged)
+        self.check_counters(run, index, intake, results, logged, schedule)
 
     def run(self, model):
         for index, run in enumerate(self.log.runs):

@@ -1,5 +1,8 @@
 """Medway-SF transaction-level reference model."""
 
+import bisect
+import heapq
+
 import numpy as np
 
 from msf_crc import crc16, crc16_words
@@ -73,6 +76,12 @@ LATE_LATENESS = 7
 BIN_WIDTH = 32
 COUNT_MAX = 7
 MIN_ORBIT_LENGTH = 16
+XING_CYCLES = 9
+
+# Epoch switch
+APPLY_DELAY = 2
+DRAIN_XINGS = LATENCY
+COPY_LIMIT_CYCLES = 520
 
 # Frame flags
 FLAG_LATE = 1 << 0
@@ -262,6 +271,92 @@ class Timer:
         if self.bcid(owner) != bcid or self.bcr(owner) != bcr:
             return None
         return distance
+
+
+class Epoch:
+    """A run of crossings that share one bank and epoch number."""
+
+    __slots__ = ("start", "physical", "number", "bank")
+
+    def __init__(self, start, physical, number, bank):
+        self.start = start
+        self.physical = physical
+        self.number = number
+        self.bank = bank
+
+
+class Schedule:
+    """Bank and epoch of every crossing of one reset.
+
+    Applies are receipt crossings, updates are (crossing, bank, offset, byte)
+    backdoor deposits into a physical bank.
+    """
+
+    def __init__(self, build, config, applies=(), updates=()):
+        self.build = build
+        self.accepted = []
+        self.refused = []
+        self.ignored = []
+        self.problems = []
+        banks = [bytearray(config.banks[0]), bytearray(config.banks[1])]
+        self.epochs = [Epoch(0, 0, 0, Bank(build, banks[0]))]
+
+        # Order events by crossing, switches and copies ahead of deposits
+        events = []
+        for index, crossing in enumerate(applies):
+            heapq.heappush(events, (crossing, 1, index, "apply", None))
+        for index, update in enumerate(updates):
+            heapq.heappush(events, (update[0], 2, index, "update", update[1:]))
+
+        live = 0
+        drain_end = None
+        while events:
+            crossing, _, index, kind, data = heapq.heappop(events)
+            if kind == "update":
+                bank, offset, value = data
+                banks[bank][offset] = value
+            elif kind == "switch":
+                live = 1 - live
+                self.epochs.append(Epoch(crossing, live, len(self.epochs),
+                                         Bank(build, banks[live])))
+            elif kind == "copy":
+                banks[1 - live][:] = banks[live]
+            elif crossing < FIRST_LIVE:
+                self.ignored.append(crossing)
+            elif drain_end is not None and crossing < drain_end:
+                self.refused.append(crossing)
+            elif (drain_end is not None
+                  and XING_CYCLES * crossing <= XING_CYCLES * drain_end + COPY_LIMIT_CYCLES):
+                self.problems.append(f"apply in crossing {crossing} may fall in the copy after "
+                                     f"crossing {drain_end}")
+                self.refused.append(crossing)
+            else:
+                self.accepted.append(crossing)
+                first = crossing + APPLY_DELAY
+                drain_end = first + DRAIN_XINGS
+                heapq.heappush(events, (first, 0, index, "switch", None))
+                heapq.heappush(events, (drain_end, 0, index, "copy", None))
+        self.starts = [epoch.start for epoch in self.epochs]
+
+        # Check that every deposit went to an idle shadow bank
+        for crossing, bank, offset, _ in updates:
+            busy = [number for number in range(crossing - LATENCY, crossing + APPLY_DELAY + 1)
+                    if number >= 0 and self.epoch_of(number).physical == bank]
+            copying = [start for start in self.starts[1:]
+                       if start + DRAIN_XINGS <= crossing
+                       <= start + DRAIN_XINGS + COPY_LIMIT_CYCLES // XING_CYCLES + 1]
+            if busy or copying:
+                self.problems.append(f"deposit at bank {bank} offset {offset:x} in crossing "
+                                     f"{crossing} touches a bank in use")
+
+    def epoch_of(self, crossing):
+        if len(self.starts) == 1:
+            return self.epochs[0]
+        return self.epochs[bisect.bisect_right(self.starts, crossing) - 1]
+
+    def first_of_epoch(self, crossing):
+        epoch = self.epoch_of(crossing)
+        return epoch.number > 0 and epoch.start == crossing
 
 
 class Segment:
@@ -462,10 +557,20 @@ class Model:
         self.build = build
         self.config = config
         self.timer = Timer(config.orbit_length())
-        self.bank = Bank(build, config.banks[0])
-        self.epoch = 0
         self.idle_cache = {}
         self.vote_cache = {}
+        self.start_run()
+
+    def start_run(self, applies=(), updates=()):
+        """Restart the bank schedule for a new reset with its applies and deposits."""
+        self.schedule = Schedule(self.build, self.config, applies, updates)
+        self.bank = self.schedule.epochs[0].bank
+        self.idle_cache = {}
+        self.vote_cache = {}
+        return self.schedule
+
+    def bank_of(self, crossing):
+        return self.schedule.epoch_of(crossing).bank
 
     # Hit intake
 
@@ -477,8 +582,7 @@ class Model:
         """
         result = Intake()
         clusters = result.clusters
-        strip_mask = self.bank.strip_mask
-        width = self.bank.cluster_width
+        single = self.bank if len(self.schedule.epochs) == 1 else None
         timer = self.timer
         open_clusters = [None] * self.build.layers
 
@@ -502,8 +606,9 @@ class Model:
                 result.late_crossings.add(owner)
                 continue
 
-            # Apply the strip mask
-            if strip_mask[layer][strip]:
+            # Apply the strip mask of the crossing's bank
+            bank = single or self.bank_of(owner)
+            if bank.strip_mask[layer][strip]:
                 result.masked_hits += 1
                 continue
             result.accepted_hits += 1
@@ -511,7 +616,7 @@ class Model:
             # Extend or replace the open cluster
             current = open_clusters[layer]
             if (current is not None and current[0] == owner and strip == current[2] + 1
-                    and current[2] - current[1] + 1 < width):
+                    and current[2] - current[1] + 1 < bank.cluster_width):
                 current[2] = strip
                 continue
             if current is not None:
@@ -527,12 +632,13 @@ class Model:
 
     # Segment finding
 
-    def vote(self, batch):
+    def vote(self, batch, bank=None):
         """Return {crossing: [(slope, bin, mask, count), ...]} of the cells at threshold.
 
         The batch is a list of (crossing, clusters). Every crossing in it gets
         an entry, empty when no cell reaches the threshold.
         """
+        bank = bank or self.bank
         bins = self.build.bins
         cells_per_crossing = self.build.slopes * bins
         result = {crossing: [] for crossing, _ in batch}
@@ -546,7 +652,7 @@ class Model:
                                 dtype=np.int64, count=len(owners))
 
         # Vote every cluster in every slope bin
-        difference = centroids[:, None] - self.bank.offsets[layers]
+        difference = centroids[:, None] - bank.offsets[layers]
         valid = (difference >= 0) & (difference < BIN_WIDTH * bins)
         rows, slopes = np.nonzero(valid)
         keys = (owners[rows] * cells_per_crossing + slopes * bins
@@ -564,7 +670,7 @@ class Model:
         cells = keys[starts]
 
         # Keep the cells at threshold
-        above = POPCOUNT[masks] >= self.bank.threshold
+        above = POPCOUNT[masks] >= bank.threshold
         crossings = (cells[above] // cells_per_crossing).tolist()
         local = cells[above] % cells_per_crossing
         for index, slope, intercept_bin, mask, count in zip(
@@ -575,17 +681,22 @@ class Model:
 
     def prepare(self, intake, crossings, chunk=4096):
         """Vote the given crossings in batches ahead of crossing()."""
-        batch = [(crossing, intake.clusters[crossing]) for crossing in sorted(crossings)
-                 if intake.clusters.get(crossing)]
-        for start in range(0, len(batch), chunk):
-            self.vote_cache.update(self.vote(batch[start:start + chunk]))
+        groups = {}
+        for crossing in sorted(crossings):
+            if intake.clusters.get(crossing):
+                epoch = self.schedule.epoch_of(crossing)
+                groups.setdefault(epoch.start, (epoch.bank, []))[1].append(
+                    (crossing, intake.clusters[crossing]))
+        for bank, batch in groups.values():
+            for start in range(0, len(batch), chunk):
+                self.vote_cache.update(self.vote(batch[start:start + chunk], bank))
 
-    def select_candidates(self, cells):
+    def select_candidates(self, cells, bank=None):
         """Return the surviving candidates in rank order and the overflow flag.
 
         Each cell is (slope, bin, mask, count).
         """
-        threshold = self.bank.threshold
+        threshold = (bank or self.bank).threshold
         ranked = []
         for slope, intercept_bin, mask, count in cells:
             layers = bin(mask).count("1")
@@ -617,13 +728,14 @@ class Model:
         overflow = len(survivors) > self.build.segments
         return survivors[:self.build.segments], overflow
 
-    def choose_hits(self, slope, intercept_bin, hit_buffer):
+    def choose_hits(self, slope, intercept_bin, hit_buffer, bank=None):
         """Return {layer: centroid} of the nearest hit per layer in the road."""
+        bank = bank or self.bank
         centre = BIN_WIDTH * intercept_bin + BIN_WIDTH // 2
-        road_width = self.bank.road_width
+        road_width = bank.road_width
         chosen = {}
         for layer in range(self.build.layers):
-            road = centre + self.bank.offset_list[layer][slope]
+            road = centre + bank.offset_list[layer][slope]
             best = None
             best_distance = None
             for centroid in hit_buffer[layer]:
@@ -638,9 +750,9 @@ class Model:
                 chosen[layer] = best
         return chosen
 
-    def fit(self, slope_bin, intercept_bin, chosen):
+    def fit(self, slope_bin, intercept_bin, chosen, bank=None):
         """Return the segment of a candidate from its chosen hits, or None."""
-        bank = self.bank
+        bank = bank or self.bank
         count = len(chosen)
         if count < bank.min_layers:
             return None
@@ -682,13 +794,17 @@ class Model:
         build = self.build
         result = CrossingResult(number)
         result.bcid = self.timer.bcid(number)
-        result.epoch = self.epoch
+        epoch = self.schedule.epoch_of(number)
+        bank = epoch.bank
+        result.epoch = epoch.number
         clusters = intake.clusters.get(number, ())
         flags = FLAG_LATE if number in intake.late_crossings else 0
+        if self.schedule.first_of_epoch(number):
+            flags |= FLAG_EPOCH
 
         # Send an idle frame for an empty crossing
         if not clusters:
-            key = (result.bcid, flags)
+            key = (result.bcid, flags, result.epoch)
             words = self.idle_cache.get(key)
             if words is None:
                 words = pack_frame(build, result.bcid, result.epoch, flags, 0, [])
@@ -713,15 +829,15 @@ class Model:
         # Vote and collect
         cells = self.vote_cache.pop(number, None)
         if cells is None:
-            cells = self.vote([(number, clusters)])[number]
-        result.candidates, result.candidate_overflow = self.select_candidates(cells)
+            cells = self.vote([(number, clusters)], bank)[number]
+        result.candidates, result.candidate_overflow = self.select_candidates(cells, bank)
         if result.candidate_overflow:
             flags |= FLAG_CANDIDATES
 
         # Fit in rank order
         for slope_bin, intercept_bin, _, _ in result.candidates:
-            chosen = self.choose_hits(slope_bin, intercept_bin, hit_buffer)
-            segment = self.fit(slope_bin, intercept_bin, chosen)
+            chosen = self.choose_hits(slope_bin, intercept_bin, hit_buffer, bank)
+            segment = self.fit(slope_bin, intercept_bin, chosen, bank)
             if segment is not None:
                 result.segments.append(segment)
 

@@ -322,9 +322,45 @@ def test_checker():
     check("checker rejects an unknown record", (code, last.startswith("FAIL")), (1, True))
 
 
+def test_epoch():
+    build = msf.BUILDS["small"]
+    config = make_config(build, [0] * 4, CUTS)
+    config.banks[1][:] = config.banks[0]
+    model = msf.Model(build, config)
+
+    # Switch from S = k + 2 and copy after the drain
+    updates = [(100, 1, msf.ROAD_WIDTH, 30), (200, 0, msf.THRESHOLD, 2), (300, 1, msf.MIN_LAYERS, 4)]
+    schedule = model.start_run([60, 110, 120, 210, 310], updates)
+    check("apply in initialization ignored", schedule.ignored, [60])
+    check("apply in the drain refused", schedule.refused, [120])
+    check("epoch starts", [(epoch.start, epoch.physical, epoch.number) for epoch in schedule.epochs],
+          [(0, 0, 0), (112, 1, 1), (212, 0, 2), (312, 1, 3)])
+    check("old bank before S", model.bank_of(111).road_width, 20)
+    check("new bank from S", model.bank_of(112).road_width, 30)
+    check("copy carries the first update", (model.bank_of(212).road_width, model.bank_of(212).threshold),
+          (30, 2))
+    check("second epoch holds every update",
+          (model.bank_of(400).road_width, model.bank_of(400).threshold, model.bank_of(400).min_layers),
+          (30, 2, 4))
+    check("epoch flag on S only", (schedule.first_of_epoch(112), schedule.first_of_epoch(113),
+                                   schedule.first_of_epoch(0)), (True, False, False))
+    check("no problems", schedule.problems, [])
+
+    # Carry the epoch and flag in the frame
+    intake = model.intake([])
+    result = model.crossing(312, intake)
+    frame = msf.decode_frame(build, result.words)
+    check("epoch frame header", (frame["epoch"], frame["flags"], frame["idle"]),
+          (3, msf.FLAG_EPOCH, 0))
+
+    # Flag a deposit into a bank in use and an apply in the copy window
+    schedule = model.start_run([110, 140], [(105, 0, msf.ROAD_WIDTH, 1)])
+    check("deposit into the live bank flagged", len(schedule.problems), 2)
+
+
 def main():
     for test in (test_crc, test_alignment, test_small_frame, test_clusters, test_lateness,
-                 test_candidates, test_vote_random, test_fit, test_checker):
+                 test_candidates, test_vote_random, test_fit, test_checker, test_epoch):
         print(f"test: {test.__name__}")
         try:
             test()

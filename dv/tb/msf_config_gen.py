@@ -23,6 +23,7 @@ TESTS = (
     "bin_edge",
     "loss",
     "efficiency",
+    "epoch",
 )
 
 # Bank layout offsets
@@ -155,9 +156,12 @@ def main():
     print(f"config: {args.build} {args.test} seed {args.seed}")
     bank, globals_ = generate(args.build, args.test, args.seed)
     with open(args.out, "w", encoding="ascii") as out:
-        for address in sorted(bank):
-            if bank[address]:
-                out.write(f"B 0 {address:x} {bank[address]:x}\n")
+        # Start the epoch test with the shadow equal to the live bank
+        physical_banks = (0, 1) if args.test == "epoch" else (0,)
+        for physical in physical_banks:
+            for address in sorted(bank):
+                if bank[address]:
+                    out.write(f"B {physical} {address:x} {bank[address]:x}\n")
         for address in sorted(globals_):
             out.write(f"G {address:x} {globals_[address]:x}\n")
     print(f"config: wrote {args.out}")

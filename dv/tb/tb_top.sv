@@ -41,6 +41,8 @@ module tb_top #(
   localparam integer CntHitbufOverflows = 3;
   localparam integer CntForcedCloses = 4;
   localparam integer CntQueueParity = 6;
+  localparam integer CntApplies = 12;
+  localparam integer CntAppliesRefused = 13;
 
   // Stimulus timing
   localparam integer FirstLiveXing = InitXings;
@@ -294,6 +296,86 @@ module tb_top #(
     end
     $display("tb: tables deposited in crossing %0d phase %0d", cycle_count / XingCycles,
              cycle_count % XingCycles);
+  endtask
+
+  // Deposit one bank byte and refresh the backdoor word that holds it
+  task automatic deposit_byte(int bank, int offset, int value);
+    bit [ 31:0] mask_word;
+    bit [119:0] coef_word;
+    int layer;
+    int item;
+    int base;
+
+    bank_byte[bank][offset] = 8'(value);
+    $fdisplay(log_fd, "U %0d %0d %0h %0h", current_xing(), bank, offset, value & 'hFF);
+
+    if (offset < AddrOffset) begin
+      layer = offset / 64;
+      if (layer >= NUM_LAYERS || offset % 64 >= NUM_STRIPS / 8) return;
+      base = offset - offset % 4;
+      for (int byte_index = 0; byte_index < 4; byte_index++) begin
+        mask_word[8*byte_index+:8] = bank_byte[bank][base+byte_index];
+      end
+      dut.u_config.mask_mem[(bank*NUM_LAYERS+layer)*MASK_WORDS+(offset%64)/4] = mask_word;
+    end else if (offset < AddrZ) begin
+      item = (offset - AddrOffset) / 2;
+      layer = item / 64;
+      if (layer >= NUM_LAYERS || item % 64 >= NUM_SLOPES) return;
+      dut.u_config.offset_mem[(bank*NUM_LAYERS+layer)*NUM_SLOPES+item%64] =
+          OFFSET_W'(offset_value(bank, layer, item % 64));
+    end else if (offset < AddrZ + NUM_LAYERS) begin
+      dut.u_config.z_pos_reg[(bank*NUM_LAYERS+offset-AddrZ)*8+:8] = 8'(value);
+    end else if (offset == AddrThreshold) begin
+      dut.u_config.threshold_reg[4*bank+:4] = 4'(value);
+    end else if (offset == AddrClusterWidth) begin
+      dut.u_config.cluster_width_reg[4*bank+:4] = 4'(value);
+    end else if (offset == AddrRoadWidth) begin
+      dut.u_config.road_width_reg[8*bank+:8] = 8'(value);
+    end else if (offset == AddrMinLayers) begin
+      dut.u_config.min_layers_reg[4*bank+:4] = 4'(value);
+    end else if (offset == AddrQualLayers) begin
+      dut.u_config.qual_layers_reg[4*bank+:4] = 4'(value);
+    end else if (offset == AddrQualChi2) begin
+      dut.u_config.qual_chi2_reg[8*bank+:8] = 8'(value);
+    end else if (offset >= AddrCoef && offset < AddrCoef + 16 * NUM_MASKS && offset % 16 < 15) begin
+      base = offset - offset % 16;
+      for (int byte_index = 0; byte_index < 15; byte_index++) begin
+        coef_word[8*byte_index+:8] = bank_byte[bank][base+byte_index];
+      end
+      dut.u_config.u_coef_ram.mem[bank*NUM_MASKS+(offset-AddrCoef)/16] = coef_word;
+    end
+  endtask
+
+  // Deposit one offset of a bank
+  task automatic deposit_offset(int bank, int layer, int slope, int value);
+    int address = AddrOffset + 2 * (64 * layer + slope);
+    deposit_byte(bank, address, value & 'hFF);
+    deposit_byte(bank, address + 1, (value >> 8) & 'hFF);
+  endtask
+
+  // Send an apply on the configuration unit inputs
+  // The fast-command decoder is not built, so the pulses that it would give are forced
+  // onto msf_config. Every apply gets both pulses, because refusal is judged inside
+  // msf_config.
+  task automatic send_apply(int xing);
+    int applies;
+    int refused;
+    wait_cycle(XingCycles * xing + 3);
+    applies = counter(CntApplies);
+    refused = counter(CntAppliesRefused);
+    force dut.u_config.apply_receive = 1'b1;
+    $fdisplay(log_fd, "A %0d", xing);
+    wait_cycle(XingCycles * xing + 4);
+    release dut.u_config.apply_receive;
+    wait_cycle(XingCycles * (xing + 1) + 8);
+    force dut.u_config.apply_load = 1'b1;
+    wait_cycle(XingCycles * (xing + 2));
+    release dut.u_config.apply_load;
+    $display("tb: apply in crossing %0d, APPLIES %0d to %0d, APPLIES_REFUSED %0d to %0d", xing,
+             applies, counter(CntApplies), refused, counter(CntAppliesRefused));
+    if (counter(CntApplies) == applies && counter(CntAppliesRefused) == refused) begin
+      tb_error($sformatf("apply in crossing %0d not counted, force not honoured", xing));
+    end
   endtask
 
   // Wait for the given cycle of the current reset
@@ -701,6 +783,77 @@ module tb_top #(
     end
   endtask
 
+  // Test: epoch switch, refused apply and partial updates
+  task automatic test_epoch();
+    int shadow = 1;
+    int threshold = int'(bank_byte[0][AddrThreshold]);
+    int road_width = int'(bank_byte[0][AddrRoadWidth]);
+    int slope_base;
+    for (int xing = FirstTrafficXing; xing < FirstTrafficXing + crossings; xing++) begin
+      automatic int apply_at = xing;
+      wait_xing(xing);
+
+      // Keep the occupancy below the loss target, because queue drops would hide frames
+      if (xing % 4 != 3) send_track(xing, NUM_LAYERS / 4, 0, 1);
+      if (xing % 3 == 0) send_layer_noise(xing, 1);
+
+      case (xing)
+        // Load threshold, road width and offsets of layer 1
+        100: begin
+          deposit_byte(shadow, AddrThreshold, threshold + 1);
+          deposit_byte(shadow, AddrRoadWidth, road_width / 2);
+          slope_base = NUM_SLOPES / 2 - 3;
+          for (int slope = slope_base; slope < slope_base + 6; slope++) begin
+            deposit_offset(shadow, 1, slope, offset_value(shadow, 1, slope) + 24);
+          end
+          $display("tb: first update in bank %0d", shadow);
+        end
+
+        // Restore the threshold and move offsets of layer 2
+        200: begin
+          deposit_byte(shadow, AddrThreshold, threshold);
+          slope_base = NUM_SLOPES / 4;
+          for (int slope = slope_base; slope < slope_base + 6; slope++) begin
+            deposit_offset(shadow, 2, slope, offset_value(shadow, 2, slope) - 24);
+          end
+          $display("tb: second update in bank %0d", shadow);
+        end
+
+        // Load the first partial update
+        300: begin
+          deposit_byte(shadow, AddrRoadWidth, road_width - 8);
+          $display("tb: partial update of the road width in bank %0d", shadow);
+        end
+
+        // Move roads of the last layer out of reach in the second partial update
+        400: begin
+          slope_base = NUM_SLOPES / 4;
+          for (int slope = slope_base; slope < slope_base + NUM_SLOPES / 2; slope++) begin
+            deposit_offset(shadow, NUM_LAYERS - 1, slope,
+                           offset_value(shadow, NUM_LAYERS - 1, slope) + 64);
+          end
+          $display("tb: partial update of offsets in bank %0d", shadow);
+        end
+
+        // Accepted applies swap the shadow bank
+        110, 210, 310, 410: begin
+          fork
+            send_apply(apply_at);
+          join_none
+          shadow = 1 - shadow;
+        end
+
+        // Refused apply during the drain of the apply in crossing 210
+        216: begin
+          fork
+            send_apply(apply_at);
+          join_none
+        end
+        default: ;
+      endcase
+    end
+  endtask
+
   // Read one counter
   function automatic int counter(int index);
     return int'(dut.counters[16*index+:16]);
@@ -786,6 +939,7 @@ module tb_top #(
       "flood": crossings = 300;
       "orbit_wrap": crossings = 400;
       "reset_mid": crossings = 200;
+      "epoch": crossings = 430;
       default: crossings = 800;
     endcase
     void'($value$plusargs("crossings=%d", crossings));
@@ -839,6 +993,7 @@ module tb_top #(
       "bin_edge": test_bin_edge();
       "loss": test_loss();
       "efficiency": test_efficiency();
+      "epoch": test_epoch();
       "reset_mid": begin
         test_random();
         wait_cycle(int'(cycle_count) + random_range(0, XingCycles - 1));

@@ -18,7 +18,8 @@ TOP_TESTS := \
   large:flood:1 small:flood:1 \
   large:bin_edge:1 small:bin_edge:1 \
   large:loss:1 small:loss:1 \
-  large:efficiency:1 small:efficiency:1
+  large:efficiency:1 small:efficiency:1 \
+  large:epoch:1 small:epoch:1
 
 # Full-size runs, as build:test:seed:crossings
 TOP_LOSS_TESTS := large:loss:1:100000 small:loss:1:100000

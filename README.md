@@ -72,7 +72,8 @@ build.
   CRC-16, idle frames and alignment frames after reset.
 - Two configuration banks of every table and setting, read by each crossing's
   own bank, with the epoch switch, drain, bank copy, refusal and posted
-  shadow writes (tested at unit level, see Known issues).
+  shadow writes, while segments are found (see Known issues for how the apply
+  is driven).
 
 ## Results
 
@@ -86,7 +87,7 @@ Figures come from the make targets named in each row, on the builds named.
 | Efficiency, large build | at least 98% | 100.00% (10,000 of 10,000 tracks) | `make efficiency` |
 | Efficiency, small build | at least 98% | 99.39% (9,939 of 10,000 tracks) | `make efficiency` |
 | Fit accuracy | within 1 LSB of NumPy | worst 0.53 LSB slope, 0.50 LSB intercept over 88,000 segments | `make efficiency`, `make loss` |
-| Frames against the reference model | bit for bit | every frame of 25 top-level runs matches | `make test` |
+| Frames against the reference model | bit for bit | every frame of 27 top-level runs matches, including four epoch switches and a refused apply | `make test` |
 
 The loss and efficiency measures are defined in `doc/verification.rst`.
 
@@ -98,8 +99,9 @@ found so far. Nothing here fails CI.
 - The fast-command decoder is not built. The crossing-reset, orbit-mark,
   apply, calibration and resync commands cannot be given at the pins, so
   `s_fcmd_valid` and `s_fcmd_data` are unused and `cal_pulse` is held low.
-  The epoch switch is built and tested only by the configuration unit
-  testbench, which drives the apply directly.
+  The epoch switch is built and tested by the configuration unit testbench
+  and by the top-level `epoch` test, both of which drive the configuration
+  unit's apply inputs directly.
 - The I2C target is not built. `i2c_sda_oe` is held low and the register map
   is reachable only through the configuration unit's internal byte bus. Tests
   load tables by backdoor deposit.
