@@ -87,7 +87,7 @@ Figures come from the make targets named in each row, on the builds named.
 | Efficiency, large build | at least 98% | 100.00% (10,000 of 10,000 tracks) | `make efficiency` |
 | Efficiency, small build | at least 98% | 99.39% (9,939 of 10,000 tracks) | `make efficiency` |
 | Fit accuracy | within 1 LSB of NumPy | worst 0.53 LSB slope, 0.50 LSB intercept over 88,000 segments | `make efficiency`, `make loss` |
-| Frames against the reference model | bit for bit | every frame of 27 top-level runs matches, including four epoch switches and a refused apply | `make test` |
+| Frames against the reference model | bit for bit | every frame of the 26 top-level runs matches, including four epoch switches and a refused apply | `make test` |
 
 The loss and efficiency measures are defined in `doc/verification.rst`.
 
