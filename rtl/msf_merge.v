@@ -150,6 +150,7 @@ module msf_merge #(
       assign live_cluster[head] = head_valid[head] && parity_ok && !marker && !closed;
       assign live_marker[head] = head_valid[head] && parity_ok && marker && !closed;
       assign take_marker[head] = live_marker[head] && !pend_valid_reg[head];
+
       // Hold a cluster whose bank still belongs to an open crossing
       assign eligible[head] = live_cluster[head] && !vote_stall &&
           (through_distance <= BANK_SPAN[SEQ_W-1:0]);
