@@ -74,24 +74,20 @@ def mutate(text):
 
 def read_units(path):
     units = {}
+    tests = {}
     with open(path) as handle:
         for line in handle:
             fields = line.split()
             if len(fields) >= 3 and not line.startswith("#"):
                 units.setdefault(fields[0], []).append(fields[1])
-    return units
+                tests[fields[0]] = fields[2]
+    return units, tests
 
 
 def draw(args):
     if os.path.exists(TABLE) and not args.add:
         sys.exit("FAIL: table exists; rows are only added with --add")
-    units = read_units(args.units)
-    tests = {}
-    with open(args.units) as handle:
-        for line in handle:
-            fields = line.split()
-            if len(fields) >= 3 and not line.startswith("#"):
-                tests[fields[0]] = fields[2]
+    units, tests = read_units(args.units)
     lines = candidate_lines(units)
     if os.path.exists(TABLE):
         drawn = {(row["file"], row["old"]) for row in load_table()}
