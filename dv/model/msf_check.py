@@ -238,15 +238,20 @@ class Checker:
 
     # Targets
 
+    def segment_hits(self, model, result, fields, bank):
+        # Repeat the road choice of a sent segment, or None for bins out of range
+        if fields["slope_bin"] >= self.build.slopes or fields["intercept_bin"] >= self.build.bins:
+            return None
+        return model.choose_hits(fields["slope_bin"], fields["intercept_bin"], result.hit_buffer, bank)
+
     def measure_fit(self, model, result, frame):
         bank = model.bank_of(result.crossing)
         for index in range(min(frame["count"], self.build.segments)):
             fields = frame["segments"][index]
-            if fields["slope_bin"] >= self.build.slopes or fields["intercept_bin"] >= self.build.bins:
+            chosen = self.segment_hits(model, result, fields, bank)
+            if chosen is None:
                 self.fit_mask_mismatches += 1
                 continue
-            chosen = model.choose_hits(fields["slope_bin"], fields["intercept_bin"], result.hit_buffer,
-                                       bank)
             mask = sum(1 << layer for layer in chosen)
             if mask != fields["mask"]:
                 self.fit_mask_mismatches += 1
@@ -287,11 +292,9 @@ class Checker:
             self.efficiency_total += 1
             bank = model.bank_of(crossing)
             for index in range(min(frame["count"], self.build.segments)):
-                fields = frame["segments"][index]
-                if fields["slope_bin"] >= self.build.slopes or fields["intercept_bin"] >= self.build.bins:
+                chosen = self.segment_hits(model, result, frame["segments"][index], bank)
+                if chosen is None:
                     continue
-                chosen = model.choose_hits(fields["slope_bin"], fields["intercept_bin"], result.hit_buffer,
-                                           bank)
                 on_track = sum(1 for layer, centroid in chosen.items()
                                if abs(centroid - (intercept + slope * bank.z_pos[layer]))
                                <= EFFICIENCY_HIT_DISTANCE)
