@@ -451,7 +451,7 @@ Signal                   Dir  W               Meaning
 msf_counters
 ~~~~~~~~~~~~
 
-Twenty saturating 16-bit counters, index as in ``rtl/msf_defs.vh``. Input
+Thirty-two saturating 16-bit counters, index as in ``rtl/msf_defs.vh``. Input
 ``inc`` gives each counter a 3-bit increment per cycle. The flat output
 ``counters`` (index i at ``[16*i +: 16]``) also appears as the wire
 ``counters`` in ``msf_top``, which tests read directly until the register bus
@@ -466,13 +466,97 @@ written in the same cycle. Its simulation model is a plain array ``mem``.
 Arrays read wider than one macro word per cycle stay in flops (hit buffer,
 candidate slots, offsets, strip masks).
 
+Commands and resync
+-------------------
+
+``msf_fcmd`` decodes the fast commands and schedules their actions, and it
+also generates the calibration pulse. ``msf_watchdog`` checks the schedule.
+Every action on the crossing counters, the epoch or the datapath is signalled
+in phase 8 of the crossing before the one it acts in, so that every unit
+switches on the same crossing boundary.
+
+=======================  ===  ====  =============================================
+Signal                   Dir  W     Meaning
+=======================  ===  ====  =============================================
+``bcr_load``             out  1     ``msf_fcmd`` to the timer, phase 8
+``apply_receive``        out  1     ``msf_fcmd`` to ``msf_config``, one cycle after
+                                    the transfer of a correct or corrected apply
+``apply_load``           out  1     ``msf_fcmd`` to ``msf_config``, phase 8
+``fcmd_resync_load``     out  1     ``msf_fcmd``, phase 8
+``watchdog_resync_load`` out  1     ``msf_watchdog``, phase 8
+``resync_load``          —    1     OR of the two above in ``msf_top``, to the
+                                    timer, intake ports, merge, voter,
+                                    collector, fitter, framer and configuration
+``cal_valid``            out  1     ``msf_fcmd`` to the framer, phase 0 of the
+                                    pulsed crossing
+``cal_seq``              out  8     its crossing
+``slot_missing_valid``   out  1     framer to watchdog, phase 0: the frame
+                                    started now is for a live crossing with no
+                                    fit result
+=======================  ===  ====  =============================================
+
+A unit that sees ``resync_load`` removes, by the start of the next crossing
+R, everything it holds of crossings before R that could still reach a later
+unit or a frame. The timer sets ``first_live`` to R and clears the live bit of
+every history entry. The intake ports empty their pipelines, open clusters and
+queues. The merge sets its closed-through number to R - 1 and clears its
+pending markers. The voter drops the operations in its pipeline and takes the
+closed-through number R - 1, so its sweep clears the cells of the discarded
+crossings. The collector frees every slot and drops the snapshots in its
+engine. The framer sends alignment frames in crossings R to R + 13.
+``msf_config`` ends a running drain. None of these removals is counted.
+
 Protection
 ----------
 
-Each upset-sensitive field named in the architecture carries parity today:
-queue entry type, sequence and bank, and the voter pipeline's address, bank
-and write enable. Triple voting of control state and SECDED tables are not yet
-built. When they are, every copy of a voted register must be its own instance
-of the voting primitive, kept in hierarchy through synthesis, because the
-three copies share clock, reset and next value and would otherwise be merged
-into one flop. The synthesis report must then show three flops per voted bit.
+Persistent control state is held in ``msf_tmr_reg``: three copies, each its
+own ``msf_tmr_copy`` instance, a bitwise majority and a writeback in every
+cycle in which the register is not loaded, so a single upset is gone one cycle
+after it happened. ``syn/keep_units.tcl`` keeps ``msf_tmr_copy`` in hierarchy
+because the three copies share clock, reset and next value and would otherwise
+be merged into one flop. Each unit ORs the ``mismatch`` outputs of its voted
+registers into a registered ``vote_mismatch`` output, which ``msf_top``
+routes to the unit's ``VOTES_`` counter.
+
+=================  ===  =====  ============================================
+Signal             Dir  W      Meaning
+=================  ===  =====  ============================================
+``WIDTH``          par  —      register width
+``RESET_VALUE``    par  WIDTH  value after reset
+``en``             in   1      load ``d``; otherwise write back the vote
+``d``              in   WIDTH  next value
+``q``              out  WIDTH  voted value
+``mismatch``       out  1      the copies differ in this cycle
+=================  ===  =====  ============================================
+
+Transient pipeline data that a crossing overwrites is not voted. Fields that
+select a crossing, bank or address and would spread an upset beyond one
+crossing carry parity or a vote, and an operation whose check fails is
+dropped. Each unit section lists its voted registers and its checked fields.
+The backdoor path of copy x of a voted register is
+``<instance>.u_copy_<x>.value_reg`` with x one of a, b, c.
+
+Tables are stored as SECDED codewords. ``msf_secded_enc`` and
+``msf_secded_dec`` take the data width and the check width (``MSF_ECC_MASK_W``
+7 for 32-bit mask words, ``MSF_ECC_OFFSET_W`` 6 for offsets,
+``MSF_ECC_COEF_W`` 8 for 120-bit coefficient sets). A codeword is ``{parity,
+hamming, data}``. The Hamming part numbers the code positions from 1, places
+check bit i at position 2^i and the data bits in ascending order at the other
+positions, so data bit 0 is at position 3. Check bit i is the XOR of the data
+bits whose position has bit i set, and the parity bit makes the whole codeword
+even. Backdoor deposits into the table arrays must write valid codewords.
+
+Every datapath read decodes the codeword it reads. Mask words are decoded in
+``msf_config`` before the bit is selected, and coefficient sets before
+``coef_rd_data``. The ``offsets`` bus carries codewords, and each voter lane
+and the fitter decode an offset after selecting it. A double error sets
+``table_err_valid`` with the crossing of the read. The framer takes the
+table-error reports of the P intake ports, the voter and the fitter on
+``table_err_valid[P+1:0]`` and ``table_err_seq[(P+2)*8-1:0]``, in that order.
+
+The scrub reads one word of each table per cycle in which the table's reader
+leaves the port free, decodes it and writes back a corrected word. It never
+takes a cycle from a datapath read, a register access or the bank copy.
+
+Formal proofs use a third parameter set: 4 layers of 32 strips, 2 ports, 4
+slopes, 8 intercepts, 2 segments and a 16-bit link word.

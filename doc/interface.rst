@@ -502,14 +502,45 @@ Address  Counter                      Counts
 0x8122   ``FCMD_DROPPED``             fast commands dropped
 0x8124   ``ORBITS``                   orbit marks
 0x8126   ``ORBIT_ERRORS``             orbit marks at a BCID other than 0
+0x8128   ``VOTES_TIMER``              cycles with a voted register of the timer
+                                      corrected
+0x812A   ``VOTES_INTAKE``             the same for the intake ports
+0x812C   ``VOTES_MERGE``              the same for the merge
+0x812E   ``VOTES_VOTER``              the same for the voter
+0x8130   ``VOTES_COLLECTOR``          the same for the collector
+0x8132   ``VOTES_FITTER``             the same for the fitter
+0x8134   ``VOTES_FRAMER``             the same for the framer
+0x8136   ``VOTES_CONFIG``             the same for the configuration unit
+0x8138   ``VOTES_FCMD``               the same for the fast-command decoder,
+                                      calibration and watchdog
+0x813A   ``VOTES_I2C``                the same for the I2C target
+0x813C   ``VOTES_COUNTERS``           the same for the counters
+0x813E   ``I2C_TIMEOUTS``             I2C transactions returned to idle by the
+                                      timeout
 =======  ===========================  ==========================================
+
+``VOTE_MISMATCHES`` counts cycles in which any voted register was corrected,
+and each ``VOTES_`` counter counts the cycles in which a voted register of its
+unit was corrected. A single upset in a voted register is corrected in the
+cycle after it and counts once in ``VOTE_MISMATCHES`` and once in its unit's
+counter.
+
+``ECC_CORRECTED`` counts table words with a single-bit error that the scrub
+wrote back corrected. Datapath reads correct a single-bit error without
+counting it, and a register write or bank copy that rewrites a word replaces
+it without counting. ``ECC_UNCORRECTABLE`` counts cycles in which the scrub or
+a datapath read found a word with a double-bit error. A datapath read that
+finds one also sets the TABLE flag of the crossing it reads for. The scrub
+leaves such a word as it is.
 
 Fast commands
 -------------
 
-A fast command is transferred in a cycle with ``s_fcmd_valid`` high. At most
-one command is taken per crossing. A command received in crossing k acts at the
-start of crossing k + 2.
+A fast command is transferred in a cycle with ``s_fcmd_valid`` high. The
+first command transferred in a crossing is decoded, and every later one in the
+same crossing is dropped and counted, whatever the first one decoded to. A
+command received in crossing k acts at the start of crossing k + 2. Commands
+transferred in reset or during initialization are ignored and not counted.
 
 The 4-bit code d[3:0] is sent as an extended Hamming (8,4) codeword c[7:0].
 Bits 1 to 7 follow the Hamming positions: c[1] = d0 ^ d1 ^ d3, c[2] = d0 ^ d2
@@ -528,9 +559,16 @@ Code  Command             Action at the start of crossing k + 2
 0x3   Apply               switches the epoch (below)
 0x4   Calibration pulse   pulses ``cal_pulse`` for one cycle at phase 0 of
                           crossing k + 2 + ``CAL_DELAY`` and sets the CAL
-                          flag of that crossing
+                          flag of that crossing (one pulse pending at a
+                          time, below)
 0x5   Resync              discards every crossing in flight (below)
 ====  ==================  ===================================================
+
+Only one calibration pulse can be pending. A calibration command that acts
+while an earlier pulse has not yet been sent is dropped and counted in
+``FCMD_DROPPED`` in the cycle it acts. A resync does not cancel a pending
+pulse. The orbit mark compares the BCID of crossing k + 2, after any crossing
+reset acting in that crossing.
 
 Epoch switch
 ~~~~~~~~~~~~
@@ -561,8 +599,34 @@ Resync
 
 A resync acting at the start of crossing R discards every crossing before R
 whose frame has not left. It keeps the configuration and every counter. The
-frame slots of the 14 discarded crossings carry alignment frames, and hits of
-crossings before R are dropped and counted as out of window.
+frames sent in crossings R to R + 13, which are the slots of the 14 discarded
+crossings, are alignment frames, and crossing R is the first live crossing.
+Hits, clusters and close markers of discarded crossings that are still inside
+the block are removed without being counted. A hit transferred from phase 0 of
+R on that carries the pair of a crossing before R is dropped and counted as
+out of window. Crossings from R on start with empty accumulator cells, slots
+and hit buffers, and their frames follow the normal rules. ``RESYNCS`` counts
+resyncs by command.
+
+Watchdog
+~~~~~~~~
+
+With ``WATCHDOG`` = M above zero the watchdog checks the schedule in phase 0
+of every crossing c. It detects a stall when either of these holds:
+
+* crossing c - 10 - M is live and has not closed, normally or by force;
+* the frame sent from phase 0 of c - 1 was for a live crossing whose fit
+  result had not reached the framer. Such a frame is sent with a segment count
+  of zero and the flags and status of its crossing.
+
+A crossing is live when it is at or after the first live crossing of the most
+recent reset or resync. A stall detected in crossing c makes a resync act at
+the start of crossing c + 1 and counts in ``WATCHDOG_RESYNCS`` instead of
+``RESYNCS``. A resync by command acting in the same crossing is counted in
+both. The margin must be at least 1 for the watchdog to run, because a forced
+close is issued at cycle 90, only one crossing after the crossing's deadline
+of c - 10. Closes of successive crossings may legally be up to 36 cycles
+apart, so a crossing without a close is never a stall.
 
 Ordering where requests meet
 ----------------------------
@@ -587,8 +651,24 @@ I2C target
 ----------
 
 The I2C target answers at the 7-bit address on ``i2c_addr`` at standard, fast
-and fast-plus speeds. A write transfers the two address bytes, most significant
-first, then data bytes. A read sets the address with a write and reads with a
-repeated start. The address increments after every data byte. The target does
-not acknowledge its address in reset or during initialization, and it returns
-to idle when SCL has been held for more than 1 ms in one transaction.
+and fast-plus speeds (SCL up to 1 MHz). SCL and SDA are synchronized to the
+core clock and filtered, and a pulse shorter than 18 cycles (50 ns) on either
+line is ignored. The target never stretches SCL.
+
+A write transfers the two register address bytes, most significant first, then
+data bytes, each acknowledged. A read either follows a write of the two
+address bytes with a repeated start, or starts at the address that the last
+transaction left. The target sends data bytes until the controller does not
+acknowledge one. The register address increments after every data byte, and
+wraps from 0xFFFF to 0x0000. Writes to read-only or unused addresses are
+acknowledged and discarded, and reads of unused addresses return 0x00, as in
+Register access. A write of only one address byte leaves the address as it
+was.
+
+The target does not acknowledge its address in reset or during
+initialization, and ``i2c_sda_oe`` stays low there. A transaction that has
+seen neither a stop nor a start for more than 1 ms (360,000 cycles) is ended:
+the target releases SDA, returns to idle and counts in ``I2C_TIMEOUTS``. Each
+byte write reaches the configuration unit after the acknowledge of that byte
+has been sent, so it commits by the rules of Epoch switch within a few cycles
+of the ninth SCL rising edge of the byte.

@@ -53,6 +53,11 @@
 `define MSF_COEF_SET_W 120
 `define MSF_MASK_WORD_W 32
 
+// SECDED check bits of each table word
+`define MSF_ECC_MASK_W 7
+`define MSF_ECC_OFFSET_W 6
+`define MSF_ECC_COEF_W 8
+
 // Fit result fields shared by both builds
 `define MSF_FIT_SLOPE_W 11
 `define MSF_QUAL_W 2
@@ -80,7 +85,7 @@
 
 // Counters, register address 0x8100 + 2 * index
 `define MSF_CNT_W 16
-`define MSF_NUM_COUNTERS 20
+`define MSF_NUM_COUNTERS 32
 `define MSF_CNT_LATE 0
 `define MSF_CNT_OUT_OF_WINDOW 1
 `define MSF_CNT_QUEUE_DROPS 2
@@ -101,6 +106,18 @@
 `define MSF_CNT_FCMD_DROPPED 17
 `define MSF_CNT_ORBITS 18
 `define MSF_CNT_ORBIT_ERRORS 19
+`define MSF_CNT_VOTES_TIMER 20
+`define MSF_CNT_VOTES_INTAKE 21
+`define MSF_CNT_VOTES_MERGE 22
+`define MSF_CNT_VOTES_VOTER 23
+`define MSF_CNT_VOTES_COLLECTOR 24
+`define MSF_CNT_VOTES_FITTER 25
+`define MSF_CNT_VOTES_FRAMER 26
+`define MSF_CNT_VOTES_CONFIG 27
+`define MSF_CNT_VOTES_FCMD 28
+`define MSF_CNT_VOTES_I2C 29
+`define MSF_CNT_VOTES_COUNTERS 30
+`define MSF_CNT_I2C_TIMEOUTS 31
 `define MSF_CNT_INC_W 3
 
 // Register map

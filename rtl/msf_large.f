@@ -1,6 +1,10 @@
 +incdir+rtl
 rtl/msf_ram_1r1w.v
 rtl/msf_sync.v
+rtl/msf_tmr_copy.v
+rtl/msf_tmr_reg.v
+rtl/msf_secded_enc.v
+rtl/msf_secded_dec.v
 rtl/msf_timer.v
 rtl/msf_config.v
 rtl/msf_counters.v

@@ -143,7 +143,9 @@ module msf_top #(
   wire [NUM_SEGMENTS*SEG_W-1:0] fit_segments;
 
   // Counters
+  localparam VOTE_UNITS = `MSF_CNT_VOTES_COUNTERS - `MSF_CNT_VOTES_TIMER + 1;
   wire [`MSF_NUM_COUNTERS*INC_W-1:0] counter_inc;
+  wire [VOTE_UNITS-1:0] vote_mismatch;
   wire [COUNTERS_W-1:0] counters;
 
   msf_timer u_timer (
@@ -449,21 +451,50 @@ module msf_top #(
     end
   endfunction
 
-  assign counter_inc = {
-    {(`MSF_NUM_COUNTERS - `MSF_CNT_APPLIES_REFUSED - 1) * INC_W{1'b0}},
-    one_event(apply_refused_valid),
-    one_event(apply_accepted_valid),
-    {(`MSF_CNT_APPLIES - `MSF_CNT_CELL_PARITY - 1) * INC_W{1'b0}},
-    one_event(cell_parity_valid),
-    one_event(pipe_parity_valid),
-    one_event(queue_parity_valid),
-    one_event(cand_ovf_valid),
-    one_event(forced_close_valid),
-    one_event(hb_ovf_valid),
-    one_event(queue_drop_valid),
-    count_ones(oow_valid),
-    count_ones(late_valid)
-  };
+  assign counter_inc[`MSF_CNT_LATE*INC_W+:INC_W] = count_ones(late_valid);
+  assign counter_inc[`MSF_CNT_OUT_OF_WINDOW*INC_W+:INC_W] = count_ones(oow_valid);
+  assign counter_inc[`MSF_CNT_QUEUE_DROPS*INC_W+:INC_W] = one_event(queue_drop_valid);
+  assign counter_inc[`MSF_CNT_HITBUF_OVF*INC_W+:INC_W] = one_event(hb_ovf_valid);
+  assign counter_inc[`MSF_CNT_FORCED_CLOSES*INC_W+:INC_W] = one_event(forced_close_valid);
+  assign counter_inc[`MSF_CNT_CAND_OVF*INC_W+:INC_W] = one_event(cand_ovf_valid);
+  assign counter_inc[`MSF_CNT_QUEUE_PARITY*INC_W+:INC_W] = one_event(queue_parity_valid);
+  assign counter_inc[`MSF_CNT_PIPE_PARITY*INC_W+:INC_W] = one_event(pipe_parity_valid);
+  assign counter_inc[`MSF_CNT_CELL_PARITY*INC_W+:INC_W] = one_event(cell_parity_valid);
+  assign counter_inc[`MSF_CNT_VOTE_MISMATCH*INC_W+:INC_W] = one_event(|vote_mismatch);
+  assign counter_inc[`MSF_CNT_ECC_CORRECTED*INC_W+:INC_W] = {INC_W{1'b0}};
+  assign counter_inc[`MSF_CNT_ECC_UNCORRECTABLE*INC_W+:INC_W] = {INC_W{1'b0}};
+  assign counter_inc[`MSF_CNT_APPLIES*INC_W+:INC_W] = one_event(apply_accepted_valid);
+  assign counter_inc[`MSF_CNT_APPLIES_REFUSED*INC_W+:INC_W] = one_event(apply_refused_valid);
+  assign counter_inc[`MSF_CNT_RESYNCS*INC_W+:INC_W] = {INC_W{1'b0}};
+  assign counter_inc[`MSF_CNT_WATCHDOG_RESYNCS*INC_W+:INC_W] = {INC_W{1'b0}};
+  assign counter_inc[`MSF_CNT_FCMD_CORRECTED*INC_W+:INC_W] = {INC_W{1'b0}};
+  assign counter_inc[`MSF_CNT_FCMD_DROPPED*INC_W+:INC_W] = {INC_W{1'b0}};
+  assign counter_inc[`MSF_CNT_ORBITS*INC_W+:INC_W] = {INC_W{1'b0}};
+  assign counter_inc[`MSF_CNT_ORBIT_ERRORS*INC_W+:INC_W] = {INC_W{1'b0}};
+  assign counter_inc[`MSF_CNT_I2C_TIMEOUTS*INC_W+:INC_W] = {INC_W{1'b0}};
+
+  // Count voting corrections per unit
+  genvar vote_unit;
+  generate
+    for (vote_unit = 0; vote_unit < VOTE_UNITS; vote_unit = vote_unit + 1) begin : g_vote_count
+      assign counter_inc[(`MSF_CNT_VOTES_TIMER+vote_unit)*INC_W+:INC_W] = one_event(
+          vote_mismatch[vote_unit]
+      );
+    end
+  endgenerate
+
+  // Voting mismatches by unit, in counter order
+  assign vote_mismatch[`MSF_CNT_VOTES_TIMER-`MSF_CNT_VOTES_TIMER] = 1'b0;
+  assign vote_mismatch[`MSF_CNT_VOTES_INTAKE-`MSF_CNT_VOTES_TIMER] = 1'b0;
+  assign vote_mismatch[`MSF_CNT_VOTES_MERGE-`MSF_CNT_VOTES_TIMER] = 1'b0;
+  assign vote_mismatch[`MSF_CNT_VOTES_VOTER-`MSF_CNT_VOTES_TIMER] = 1'b0;
+  assign vote_mismatch[`MSF_CNT_VOTES_COLLECTOR-`MSF_CNT_VOTES_TIMER] = 1'b0;
+  assign vote_mismatch[`MSF_CNT_VOTES_FITTER-`MSF_CNT_VOTES_TIMER] = 1'b0;
+  assign vote_mismatch[`MSF_CNT_VOTES_FRAMER-`MSF_CNT_VOTES_TIMER] = 1'b0;
+  assign vote_mismatch[`MSF_CNT_VOTES_CONFIG-`MSF_CNT_VOTES_TIMER] = 1'b0;
+  assign vote_mismatch[`MSF_CNT_VOTES_FCMD-`MSF_CNT_VOTES_TIMER] = 1'b0;
+  assign vote_mismatch[`MSF_CNT_VOTES_I2C-`MSF_CNT_VOTES_TIMER] = 1'b0;
+  assign vote_mismatch[`MSF_CNT_VOTES_COUNTERS-`MSF_CNT_VOTES_TIMER] = 1'b0;
 
   msf_counters u_counters (
       .clk(clk),
