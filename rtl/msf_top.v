@@ -142,6 +142,15 @@ module msf_top #(
   wire [`MSF_SEG_COUNT_W-1:0] fit_count;
   wire [NUM_SEGMENTS*SEG_W-1:0] fit_segments;
 
+  // Commands, watchdog and table errors
+  wire resync_load;
+  wire cal_valid;
+  wire [SEQ_W-1:0] cal_seq;
+  wire slot_missing_valid;
+  wire [NUM_PORTS-1:0] mask_rd_err;
+  wire [NUM_PORTS+1:0] table_err_valid;
+  wire [(NUM_PORTS+2)*SEQ_W-1:0] table_err_seq;
+
   // Counters
   localparam VOTE_UNITS = `MSF_CNT_VOTES_COUNTERS - `MSF_CNT_VOTES_TIMER + 1;
   wire [`MSF_NUM_COUNTERS*INC_W-1:0] counter_inc;
@@ -431,6 +440,19 @@ module msf_top #(
       .m_link_data(m_link_data)
   );
 
+  // Sources not yet connected
+  assign resync_load = 1'b0;
+  assign cal_valid = 1'b0;
+  assign cal_seq = {SEQ_W{1'b0}};
+  assign slot_missing_valid = 1'b0;
+  assign mask_rd_err = {NUM_PORTS{1'b0}};
+  assign table_err_valid[NUM_PORTS-1:0] = {NUM_PORTS{1'b0}};
+  assign table_err_seq[NUM_PORTS*SEQ_W-1:0] = {NUM_PORTS * SEQ_W{1'b0}};
+  assign table_err_valid[NUM_PORTS] = 1'b0;
+  assign table_err_seq[NUM_PORTS*SEQ_W+:SEQ_W] = {SEQ_W{1'b0}};
+  assign table_err_valid[NUM_PORTS+1] = 1'b0;
+  assign table_err_seq[(NUM_PORTS+1)*SEQ_W+:SEQ_W] = {SEQ_W{1'b0}};
+
   // Count events per cycle
   function [INC_W-1:0] count_ones;
     input [NUM_PORTS-1:0] bits;
@@ -503,8 +525,7 @@ module msf_top #(
       .counters(counters)
   );
 
-  // The fast-command decoder and the I2C target are not built yet, so their
-  // pins and the results they would use stay unconnected.
+  // Pins and results whose units are not connected yet
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = &{
     1'b0,
@@ -519,7 +540,14 @@ module msf_top #(
     closed_through,
     cal_delay,
     watchdog_margin,
-    scrub_enable
+    scrub_enable,
+    resync_load,
+    cal_valid,
+    cal_seq,
+    slot_missing_valid,
+    mask_rd_err,
+    table_err_valid,
+    table_err_seq
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
