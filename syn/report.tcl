@@ -51,6 +51,15 @@ foreach mod_inst [[$block getTopModule] getChildren] {
   dict incr unit_instances $module_name
 }
 
+# Count the flops of each copy of each voted register
+set voted_flops [dict create]
+proc count_voted_flop { name } {
+  global voted_flops
+  if { [regexp {^(.*)/u_copy_([abc])/} $name -> register copy] } {
+    dict incr voted_flops "$register $copy"
+  }
+}
+
 # Count cells, flops, macros and area
 set counts [dict create]
 set dbu [$block getDbUnitsPerMicron]
@@ -59,6 +68,9 @@ foreach inst [$block getInsts] {
   set unit [unit_of [$inst getName]]
   if { ![dict exists $counts $unit] } {
     dict set counts $unit [dict create cells 0 flops 0 macros 0 area 0.0]
+  }
+  if { ![$master isBlock] && [$master isSequential] } {
+    count_voted_flop [plain_name [$inst getName]]
   }
   dict with counts $unit {
     incr cells
@@ -156,6 +168,38 @@ foreach path_end $path_ends {
 set worst_slack [ps [get_property [lindex $path_ends 0] slack]]
 puts $report "Setup at $corner"
 puts $report "worst slack $worst_slack ps, $failing of [llength $path_ends] endpoints failing"
+puts $report ""
+
+# Three flops per voted bit
+set voted_registers [lsort -unique [lmap key [dict keys $voted_flops] { lindex $key 0 }]]
+set voted_bits 0
+set voted_faults {}
+foreach register $voted_registers {
+  set copy_flops {}
+  foreach copy {a b c} {
+    if { [dict exists $voted_flops "$register $copy"] } {
+      lappend copy_flops [dict get $voted_flops "$register $copy"]
+    } else {
+      lappend copy_flops 0
+    }
+  }
+  if { [lindex $copy_flops 0] == 0 || [llength [lsort -unique $copy_flops]] != 1 } {
+    lappend voted_faults "$register copies a b c hold $copy_flops flops"
+  }
+  incr voted_bits [lindex $copy_flops 0]
+}
+puts $report "Voted registers"
+puts $report "[llength $voted_registers] voted registers, $voted_bits voted bits, [expr { 3 * $voted_bits }] flops in their copies"
+if { [llength $voted_registers] == 0 } {
+  puts $report "voted copies failed: no voted register found"
+} elseif { [llength $voted_faults] == 0 } {
+  puts $report "voted copies clean: every copy kept, three flops per voted bit"
+} else {
+  puts $report "voted copies failed"
+  foreach fault $voted_faults {
+    puts $report $fault
+  }
+}
 puts $report ""
 
 # Constraint checks

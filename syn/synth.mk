@@ -37,11 +37,14 @@ synth-$(1):
 	  tail -30 $(SYNTH_DIR)/$(1)/timing.log; echo "synth: FAIL $(1) timing run"; exit 1; }
 	@grep -q '^report: worst slack' $(SYNTH_DIR)/$(1)/timing.log || { \
 	  tail -30 $(SYNTH_DIR)/$(1)/timing.log; echo "synth: FAIL $(1) timing run did not finish"; exit 1; }
-	@for section in 'Cells per unit' 'Setup at WC' 'Constraint checks' 'Worst endpoints' 'Worst path per unit' 'Path details'; do \
+	@for section in 'Cells per unit' 'Setup at WC' 'Voted registers' 'Constraint checks' 'Worst endpoints' 'Worst path per unit' 'Path details'; do \
 	  grep -q "^$$$$section" $(SYNTH_DIR)/$(2) || { echo "synth: FAIL $(1) report lacks $$$$section"; exit 1; }; \
 	done
 	@echo "synth: $(1) report in $(SYNTH_DIR)/$(2)"
 	@sed -n '/^Cells per unit/,/endpoints failing/p' $(SYNTH_DIR)/$(2)
+	@sed -n '/^Voted registers/,/^$$$$/p' $(SYNTH_DIR)/$(2)
+	@grep -q '^voted copies clean' $(SYNTH_DIR)/$(2) || { \
+	  echo "synth: FAIL $(1) voted copies, see $(SYNTH_DIR)/$(2)"; exit 1; }
 	@grep -q '^constraint checks clean' $(SYNTH_DIR)/$(2) || { \
 	  echo "synth: FAIL $(1) constraint checks, see $(SYNTH_DIR)/$(2)"; exit 1; }
 	@if grep -q '^worst slack -' $(SYNTH_DIR)/$(2); then \
