@@ -11,52 +11,58 @@ module msf_config #(
     parameter STRIP_W = $clog2(NUM_STRIPS),
     parameter SLOPE_W = $clog2(NUM_SLOPES),
     parameter CENT_W = STRIP_W + 3,
-    parameter OFFSET_W = CENT_W + 1
+    parameter OFFSET_W = CENT_W + 1,
+    parameter OFFSET_CODE_W = OFFSET_W + `MSF_ECC_OFFSET_W
 ) (
-    input                                         clk,
-    input                                         rst,
-    input                                         init_busy,
-    input                                         xing_start,
+    input                                              clk,
+    input                                              rst,
+    input                                              init_busy,
+    input                                              xing_start,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the low sequence bits index the crossing table.
-    input  [                      `MSF_SEQ_W-1:0] seq,
+    input  [                           `MSF_SEQ_W-1:0] seq,
     /* verilator lint_on UNUSEDSIGNAL */
-    input                                         reg_wr_valid,
-    input                                         reg_rd_valid,
-    input  [                 `MSF_REG_ADDR_W-1:0] reg_addr,
-    input  [                                 7:0] reg_wr_data,
-    output [                                 7:0] reg_rd_data,
-    output                                        reg_rd_done,
-    input                                         apply_receive,
-    input                                         apply_load,
-    input                                         resync_load,
-    output                                        apply_accepted_valid,
-    output                                        apply_refused_valid,
-    input  [    `MSF_NUM_COUNTERS*`MSF_CNT_W-1:0] counters,
-    output [                   `MSF_HB_BANKS-1:0] xing_bank,
-    output [      `MSF_HB_BANKS*`MSF_EPOCH_W-1:0] xing_epoch,
-    output [                   `MSF_HB_BANKS-1:0] xing_epoch_first,
-    input  [                       NUM_PORTS-1:0] mask_rd_bank,
-    input  [               NUM_PORTS*LAYER_W-1:0] mask_rd_layer,
-    input  [               NUM_PORTS*STRIP_W-1:0] mask_rd_strip,
-    output [                       NUM_PORTS-1:0] mask_rd_bit,
-    output [2*NUM_LAYERS*NUM_SLOPES*OFFSET_W-1:0] offsets,
-    output [           2*NUM_LAYERS*`MSF_Z_W-1:0] z_pos,
-    output [                   2*`MSF_CFG4_W-1:0] threshold,
-    output [                   2*`MSF_CFG4_W-1:0] cluster_width,
-    output [                   2*`MSF_ROAD_W-1:0] road_width,
-    output [                   2*`MSF_CFG4_W-1:0] min_layers,
-    output [                   2*`MSF_CFG4_W-1:0] qual_layers,
-    output [               2*`MSF_CHI2_CUT_W-1:0] qual_chi2,
-    input                                         coef_rd_valid,
-    input                                         coef_rd_bank,
-    input  [                      NUM_LAYERS-1:0] coef_rd_mask,
-    output [                 `MSF_COEF_SET_W-1:0] coef_rd_data,
-    output [                     `MSF_BCID_W-1:0] orbit_length,
-    output [                     `MSF_BCID_W-1:0] bcr_value,
-    output [                                 7:0] cal_delay,
-    output [                                 7:0] watchdog_margin,
-    output                                        scrub_enable
+    input                                              reg_wr_valid,
+    input                                              reg_rd_valid,
+    input  [                      `MSF_REG_ADDR_W-1:0] reg_addr,
+    input  [                                      7:0] reg_wr_data,
+    output [                                      7:0] reg_rd_data,
+    output                                             reg_rd_done,
+    input                                              apply_receive,
+    input                                              apply_load,
+    input                                              resync_load,
+    output                                             apply_accepted_valid,
+    output                                             apply_refused_valid,
+    input  [         `MSF_NUM_COUNTERS*`MSF_CNT_W-1:0] counters,
+    output [                        `MSF_HB_BANKS-1:0] xing_bank,
+    output [           `MSF_HB_BANKS*`MSF_EPOCH_W-1:0] xing_epoch,
+    output [                        `MSF_HB_BANKS-1:0] xing_epoch_first,
+    input  [                            NUM_PORTS-1:0] mask_rd_bank,
+    input  [                    NUM_PORTS*LAYER_W-1:0] mask_rd_layer,
+    input  [                    NUM_PORTS*STRIP_W-1:0] mask_rd_strip,
+    output [                            NUM_PORTS-1:0] mask_rd_bit,
+    output [                            NUM_PORTS-1:0] mask_rd_err,
+    output [2*NUM_LAYERS*NUM_SLOPES*OFFSET_CODE_W-1:0] offsets,
+    output [                2*NUM_LAYERS*`MSF_Z_W-1:0] z_pos,
+    output [                        2*`MSF_CFG4_W-1:0] threshold,
+    output [                        2*`MSF_CFG4_W-1:0] cluster_width,
+    output [                        2*`MSF_ROAD_W-1:0] road_width,
+    output [                        2*`MSF_CFG4_W-1:0] min_layers,
+    output [                        2*`MSF_CFG4_W-1:0] qual_layers,
+    output [                    2*`MSF_CHI2_CUT_W-1:0] qual_chi2,
+    input                                              coef_rd_valid,
+    input                                              coef_rd_bank,
+    input  [                           NUM_LAYERS-1:0] coef_rd_mask,
+    output [                      `MSF_COEF_SET_W-1:0] coef_rd_data,
+    output                                             coef_rd_err,
+    output [                          `MSF_BCID_W-1:0] orbit_length,
+    output [                          `MSF_BCID_W-1:0] bcr_value,
+    output [                                      7:0] cal_delay,
+    output [                                      7:0] watchdog_margin,
+    output                                             scrub_enable,
+    output [                       `MSF_CNT_INC_W-1:0] ecc_corrected,
+    output                                             ecc_uncorrectable,
+    output                                             vote_mismatch
 );
 
   localparam ADDR_W = `MSF_REG_ADDR_W;
@@ -67,6 +73,7 @@ module msf_config #(
   localparam CHI2_CUT_W = `MSF_CHI2_CUT_W;
   localparam Z_W = `MSF_Z_W;
   localparam CNT_W = `MSF_CNT_W;
+  localparam INC_W = `MSF_CNT_INC_W;
   localparam COEF_SET_W = `MSF_COEF_SET_W;
   localparam WORD_W = `MSF_MASK_WORD_W;
   localparam XING_SLOTS = `MSF_HB_BANKS;
@@ -80,15 +87,11 @@ module msf_config #(
   localparam MASK_BYTE_W = $clog2(MASK_BYTES_PER_LAYER);
   localparam OFFSET_ITEMS = 2 * NUM_LAYERS * NUM_SLOPES;
   localparam OFFSET_INDEX_W = $clog2(OFFSET_ITEMS);
-  localparam COEF_WORDS = 2 << NUM_LAYERS;
   localparam COEF_ADDR_W = NUM_LAYERS + 1;
   localparam COEF_BYTES = COEF_SET_W / 8;
   localparam STAGE_W = COEF_SET_W - 8;
   localparam BANK_LAYER_W = LAYER_W + 1;
-  localparam MASK_HALF = MASK_WORDS / 2;
-  localparam OFFSET_HALF = OFFSET_ITEMS / 2;
   localparam Z_HALF = NUM_LAYERS * Z_W;
-  localparam COPY_INDEX_W = NUM_LAYERS + 1;
 
   // Epoch switch
   localparam EPOCH_NUM_W = 8;
@@ -161,127 +164,127 @@ module msf_config #(
   localparam [RD_STATE_W-1:0] RD_RAM = 3'd3;
   localparam [RD_STATE_W-1:0] RD_REPLY = 3'd4;
 
-  // Flop tables
-  reg     [            WORD_W-1:0] mask_mem                 [  0:MASK_WORDS-1];
-  reg     [          OFFSET_W-1:0] offset_mem               [0:OFFSET_ITEMS-1];
+  // Voted register groups
+  localparam REQUEST_W = 2 + ADDR_W + 8;
+  localparam REFUSED_W = 2;
+  localparam STAGES_W = 16;
+  localparam EPOCH_STATE_W = 4 + EPOCH_NUM_W;
+  localparam DRAIN_STATE_W = 3 + DRAIN_W;
+  localparam XING_TABLE_W = XING_SLOTS * (2 + EPOCH_W);
+  localparam POST_W = 1 + ADDR_W + 8;
+  localparam READ_W = RD_STATE_W + KIND_W + 4 + COEF_ADDR_W + CNT_W + 8 + 1;
+  localparam REPORT_W = 2 + INC_W + 1;
+  localparam VOTED_UNITS = 24;
 
-  // Banked registers
-  reg     [  2*NUM_LAYERS*Z_W-1:0] z_pos_reg;
-  reg     [  2*NUM_LAYERS*Z_W-1:0] z_pos_next;
-  reg     [          2*CFG4_W-1:0] threshold_reg;
-  reg     [          2*CFG4_W-1:0] threshold_next;
-  reg     [          2*CFG4_W-1:0] cluster_width_reg;
-  reg     [          2*CFG4_W-1:0] cluster_width_next;
-  reg     [          2*ROAD_W-1:0] road_width_reg;
-  reg     [          2*ROAD_W-1:0] road_width_next;
-  reg     [          2*CFG4_W-1:0] min_layers_reg;
-  reg     [          2*CFG4_W-1:0] min_layers_next;
-  reg     [          2*CFG4_W-1:0] qual_layers_reg;
-  reg     [          2*CFG4_W-1:0] qual_layers_next;
-  reg     [      2*CHI2_CUT_W-1:0] qual_chi2_reg;
-  reg     [      2*CHI2_CUT_W-1:0] qual_chi2_next;
-
-  // Global registers
-  reg     [            BCID_W-1:0] orbit_length_reg;
-  reg     [            BCID_W-1:0] orbit_length_next;
-  reg     [            BCID_W-1:0] bcr_value_reg;
-  reg     [            BCID_W-1:0] bcr_value_next;
-  reg     [                   7:0] cal_delay_reg;
-  reg     [                   7:0] cal_delay_next;
-  reg     [                   7:0] watchdog_reg;
-  reg     [                   7:0] watchdog_next;
-  reg                              scrub_reg;
-  reg                              scrub_next;
-  reg                              orbit_refused_reg;
-  reg                              orbit_refused_next;
-  reg                              apply_refused_reg;
-  reg                              apply_refused_next;
-  reg     [                   7:0] orbit_stage_reg;
-  reg     [                   7:0] orbit_stage_next;
-  reg     [                   7:0] bcr_stage_reg;
-  reg     [                   7:0] bcr_stage_next;
-
-  // Epoch state and crossing table
-  reg                              live_bank_reg;
-  reg     [       EPOCH_NUM_W-1:0] epoch_reg;
-  reg                              apply_recent_reg;
-  reg                              apply_armed_reg;
-  reg                              epoch_first_reg;
-  reg                              drain_reg;
-  reg     [           DRAIN_W-1:0] drain_left_reg;
-  reg                              apply_accepted_valid_reg;
-  reg                              apply_refused_valid_reg;
-  reg     [        XING_SLOTS-1:0] xing_bank_reg;
-  reg     [        XING_SLOTS-1:0] xing_bank_next;
-  reg     [XING_SLOTS*EPOCH_W-1:0] xing_epoch_reg;
-  reg     [XING_SLOTS*EPOCH_W-1:0] xing_epoch_next;
-  reg     [        XING_SLOTS-1:0] xing_epoch_first_reg;
-  reg     [        XING_SLOTS-1:0] xing_epoch_first_next;
+  wire [VOTED_UNITS-1:0] unit_mismatch;
 
   // Register bus request
-  reg                              req_wr_reg;
-  reg                              req_rd_reg;
-  reg     [            ADDR_W-1:0] req_addr_reg;
-  reg     [                   7:0] req_data_reg;
+  wire req_wr_reg;
+  wire req_rd_reg;
+  wire [ADDR_W-1:0] req_addr_reg;
+  wire [7:0] req_data_reg;
 
-  // Register read pipeline
-  reg     [        RD_STATE_W-1:0] rd_state_reg;
-  reg     [        RD_STATE_W-1:0] rd_state_next;
-  reg     [            KIND_W-1:0] rd_kind_reg;
-  reg     [                   3:0] rd_byte_reg;
-  reg     [       COEF_ADDR_W-1:0] rd_coef_addr_reg;
-  reg     [             CNT_W-1:0] rd_value_reg;
-  reg     [        COEF_SET_W-1:0] capture_reg;
-  reg     [        COEF_SET_W-1:0] capture_next;
-  reg     [                   7:0] rd_data_reg;
-  reg     [                   7:0] rd_data_next;
-  reg                              rd_done_reg;
-  reg                              rd_done_next;
+  // Banked registers
+  wire [2*NUM_LAYERS*Z_W-1:0] z_pos_reg;
+  reg [2*NUM_LAYERS*Z_W-1:0] z_pos_next;
+  wire [2*CFG4_W-1:0] threshold_reg;
+  reg [2*CFG4_W-1:0] threshold_next;
+  wire [2*CFG4_W-1:0] cluster_width_reg;
+  reg [2*CFG4_W-1:0] cluster_width_next;
+  wire [2*ROAD_W-1:0] road_width_reg;
+  reg [2*ROAD_W-1:0] road_width_next;
+  wire [2*CFG4_W-1:0] min_layers_reg;
+  reg [2*CFG4_W-1:0] min_layers_next;
+  wire [2*CFG4_W-1:0] qual_layers_reg;
+  reg [2*CFG4_W-1:0] qual_layers_next;
+  wire [2*CHI2_CUT_W-1:0] qual_chi2_reg;
+  reg [2*CHI2_CUT_W-1:0] qual_chi2_next;
 
-  // Bank copy
-  reg                              copy_reg;
-  reg                              copy_start_reg;
-  reg     [      COPY_INDEX_W-1:0] copy_index_reg;
-  reg                              copy_rd_valid_reg;
-  reg     [        NUM_LAYERS-1:0] copy_rd_mask_reg;
-  reg                              copy_wr_valid_reg;
-  reg     [        NUM_LAYERS-1:0] copy_wr_mask_reg;
-  reg     [        COEF_SET_W-1:0] copy_data_reg;
+  // Global registers
+  wire [BCID_W-1:0] orbit_length_reg;
+  reg [BCID_W-1:0] orbit_length_next;
+  wire [BCID_W-1:0] bcr_value_reg;
+  reg [BCID_W-1:0] bcr_value_next;
+  wire [7:0] cal_delay_reg;
+  reg [7:0] cal_delay_next;
+  wire [7:0] watchdog_reg;
+  reg [7:0] watchdog_next;
+  wire scrub_reg;
+  reg scrub_next;
+  wire orbit_refused_reg;
+  reg orbit_refused_next;
+  wire apply_refused_reg;
+  reg apply_refused_next;
+  wire [7:0] orbit_stage_reg;
+  reg [7:0] orbit_stage_next;
+  wire [7:0] bcr_stage_reg;
+  reg [7:0] bcr_stage_next;
+
+  // Epoch state and crossing table
+  wire live_bank_reg;
+  wire [EPOCH_NUM_W-1:0] epoch_reg;
+  wire apply_recent_reg;
+  wire apply_armed_reg;
+  wire epoch_first_reg;
+  wire drain_reg;
+  wire [DRAIN_W-1:0] drain_left_reg;
+  wire copy_reg;
+  wire copy_start_reg;
+  wire [XING_SLOTS-1:0] xing_bank_reg;
+  reg [XING_SLOTS-1:0] xing_bank_next;
+  wire [XING_SLOTS*EPOCH_W-1:0] xing_epoch_reg;
+  reg [XING_SLOTS*EPOCH_W-1:0] xing_epoch_next;
+  wire [XING_SLOTS-1:0] xing_epoch_first_reg;
+  reg [XING_SLOTS-1:0] xing_epoch_first_next;
 
   // Posted shadow write
-  reg                              post_valid_reg;
-  reg     [            ADDR_W-1:0] post_addr_reg;
-  reg     [                   7:0] post_data_reg;
+  wire post_valid_reg;
+  wire [ADDR_W-1:0] post_addr_reg;
+  wire [7:0] post_data_reg;
 
-  // Coefficient staging and initialization
-  reg     [           STAGE_W-1:0] coef_stage_reg;
-  reg     [           STAGE_W-1:0] coef_stage_next;
-  reg     [       COEF_ADDR_W-1:0] init_addr_reg;
-  reg                              init_done_reg;
+  // Register read pipeline
+  wire [RD_STATE_W-1:0] rd_state_reg;
+  reg [RD_STATE_W-1:0] rd_state_next;
+  wire [KIND_W-1:0] rd_kind_reg;
+  wire [3:0] rd_byte_reg;
+  wire [COEF_ADDR_W-1:0] rd_coef_addr_reg;
+  wire [CNT_W-1:0] rd_value_reg;
+  wire [COEF_SET_W-1:0] capture_reg;
+  reg [COEF_SET_W-1:0] capture_next;
+  wire [7:0] rd_data_reg;
+  reg [7:0] rd_data_next;
+  wire rd_done_reg;
+  reg rd_done_next;
 
-  // Mask read ports
-  reg     [         NUM_PORTS-1:0] mask_rd_bit_reg;
+  // Coefficient staging
+  wire [STAGE_W-1:0] coef_stage_reg;
+  reg [STAGE_W-1:0] coef_stage_next;
 
-  integer                          index;
+  // Counter reports
+  wire apply_accepted_valid_reg;
+  wire apply_refused_valid_reg;
+  wire [INC_W-1:0] ecc_corrected_reg;
+  wire ecc_uncorrectable_reg;
 
   // Register the bus request. Writes are dropped during initialization, when
   // the I2C target does not acknowledge, so the zeroing owns the RAM write port.
-  always @(posedge clk) begin
-    if (rst) begin
-      req_wr_reg <= 1'b0;
-      req_rd_reg <= 1'b0;
-    end else begin
-      req_wr_reg <= reg_wr_valid && !init_busy;
-      req_rd_reg <= reg_rd_valid;
-    end
-  end
+  wire req_load = reg_wr_valid || reg_rd_valid;
 
-  always @(posedge clk) begin
-    if (reg_wr_valid || reg_rd_valid) begin
-      req_addr_reg <= reg_addr;
-      req_data_reg <= reg_wr_data;
-    end
-  end
+  msf_tmr_reg #(
+      .WIDTH(REQUEST_W)
+  ) u_request (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({
+        reg_wr_valid && !init_busy,
+        reg_rd_valid,
+        req_load ? reg_addr : req_addr_reg,
+        req_load ? reg_wr_data : req_data_reg
+      }),
+      .q({req_wr_reg, req_rd_reg, req_addr_reg, req_data_reg}),
+      .mismatch(unit_mismatch[0])
+  );
 
   // Judge an apply at receipt
   wire apply_take = apply_receive && !init_busy;
@@ -398,23 +401,24 @@ module msf_config #(
   wire bank_hold = drain_reg || copy_reg || post_valid_reg;
   wire post_write = req_wr_reg && addr_shadow && bank_hold;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      post_valid_reg <= 1'b0;
-    end else if (post_write) begin
-      post_valid_reg <= 1'b1;
-    end else if (replay) begin
-      post_valid_reg <= 1'b0;
-    end
-  end
-
   // Keep the first posted write, a second one cannot arrive at the I2C rate
-  always @(posedge clk) begin
-    if (post_write && !post_valid_reg) begin
-      post_addr_reg <= req_addr_reg;
-      post_data_reg <= req_data_reg;
-    end
-  end
+  wire post_take = post_write && !post_valid_reg;
+  wire post_valid_next = post_write || (post_valid_reg && !replay);
+
+  msf_tmr_reg #(
+      .WIDTH(POST_W)
+  ) u_post (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({
+        post_valid_next,
+        post_take ? req_addr_reg : post_addr_reg,
+        post_take ? req_data_reg : post_data_reg
+      }),
+      .q({post_valid_reg, post_addr_reg, post_data_reg}),
+      .mismatch(unit_mismatch[1])
+  );
 
   // Accept shadow and global writes
   wire write_now = replay || (req_wr_reg && !(!addr_global && addr_live) && !post_write);
@@ -423,47 +427,53 @@ module msf_config #(
   wire wr_coef = write_now && target == T_COEF;
   wire coef_commit = wr_coef && coef_byte == COEF_LAST_BYTE;
 
-  // Write the strip masks
-  always @(posedge clk) begin
-    if (rst) begin
-      for (index = 0; index < MASK_WORDS; index = index + 1) begin
-        mask_mem[index] <= {WORD_W{1'b0}};
-      end
-    end else if (copy_start_reg) begin
-      for (index = 0; index < MASK_HALF; index = index + 1) begin
-        if (live_bank_reg) begin
-          mask_mem[index] <= mask_mem[index+MASK_HALF];
-        end else begin
-          mask_mem[index+MASK_HALF] <= mask_mem[index];
-        end
-      end
-    end else if (wr_mask) begin
-      mask_mem[mask_word][mask_lane*8+:8] <= access_data;
-    end
-  end
+  // Strip masks and offsets
+  wire [7:0] access_mask_byte;
+  wire [OFFSET_W-1:0] access_offset_value;
+  wire mask_scrub_fixed;
+  wire mask_scrub_double;
+  wire offset_scrub_fixed;
+  wire offset_scrub_double;
 
-  // Write the offsets, one byte at a time
-  always @(posedge clk) begin
-    if (rst) begin
-      for (index = 0; index < OFFSET_ITEMS; index = index + 1) begin
-        offset_mem[index] <= {OFFSET_W{1'b0}};
-      end
-    end else if (copy_start_reg) begin
-      for (index = 0; index < OFFSET_HALF; index = index + 1) begin
-        if (live_bank_reg) begin
-          offset_mem[index] <= offset_mem[index+OFFSET_HALF];
-        end else begin
-          offset_mem[index+OFFSET_HALF] <= offset_mem[index];
-        end
-      end
-    end else if (wr_offset) begin
-      if (target_byte[0]) begin
-        offset_mem[offset_item][OFFSET_W-1:8] <= access_data[OFFSET_W-9:0];
-      end else begin
-        offset_mem[offset_item][7:0] <= access_data;
-      end
-    end
-  end
+  msf_config_tables #(
+      .NUM_LAYERS(NUM_LAYERS),
+      .NUM_STRIPS(NUM_STRIPS),
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_SLOPES(NUM_SLOPES),
+      .LAYER_W(LAYER_W),
+      .STRIP_W(STRIP_W),
+      .CENT_W(CENT_W),
+      .OFFSET_W(OFFSET_W),
+      .MASK_WORD_INDEX_W(MASK_WORD_INDEX_W),
+      .OFFSET_INDEX_W(OFFSET_INDEX_W),
+      .OFFSET_CODE_W(OFFSET_CODE_W)
+  ) u_tables (
+      .clk(clk),
+      .rst(rst),
+      .scrub_enable(scrub_reg),
+      .copy_start(copy_start_reg),
+      .copy_from(live_bank_reg),
+      .access_mask_word(mask_word),
+      .access_mask_lane(mask_lane),
+      .access_offset_item(offset_item),
+      .access_offset_high(target_byte[0]),
+      .access_data(access_data),
+      .mask_wr_en(wr_mask),
+      .offset_wr_en(wr_offset),
+      .access_mask_byte(access_mask_byte),
+      .access_offset_value(access_offset_value),
+      .mask_rd_bank(mask_rd_bank),
+      .mask_rd_layer(mask_rd_layer),
+      .mask_rd_strip(mask_rd_strip),
+      .mask_rd_bit(mask_rd_bit),
+      .mask_rd_err(mask_rd_err),
+      .offsets(offsets),
+      .mask_scrub_fixed(mask_scrub_fixed),
+      .mask_scrub_double(mask_scrub_double),
+      .offset_scrub_fixed(offset_scrub_fixed),
+      .offset_scrub_double(offset_scrub_double),
+      .mismatch(unit_mismatch[2])
+  );
 
   // Write the banked registers
   always @(*) begin
@@ -501,25 +511,82 @@ module msf_config #(
     end
   end
 
-  always @(posedge clk) begin
-    if (rst) begin
-      z_pos_reg <= {2 * NUM_LAYERS * Z_W{1'b0}};
-      threshold_reg <= {2 * CFG4_W{1'b0}};
-      cluster_width_reg <= {2 * CFG4_W{1'b0}};
-      road_width_reg <= {2 * ROAD_W{1'b0}};
-      min_layers_reg <= {2 * CFG4_W{1'b0}};
-      qual_layers_reg <= {2 * CFG4_W{1'b0}};
-      qual_chi2_reg <= {2 * CHI2_CUT_W{1'b0}};
-    end else begin
-      z_pos_reg <= z_pos_next;
-      threshold_reg <= threshold_next;
-      cluster_width_reg <= cluster_width_next;
-      road_width_reg <= road_width_next;
-      min_layers_reg <= min_layers_next;
-      qual_layers_reg <= qual_layers_next;
-      qual_chi2_reg <= qual_chi2_next;
-    end
-  end
+  msf_tmr_reg #(
+      .WIDTH(2 * NUM_LAYERS * Z_W)
+  ) u_z_pos (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(z_pos_next),
+      .q(z_pos_reg),
+      .mismatch(unit_mismatch[3])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(2 * CFG4_W)
+  ) u_threshold (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(threshold_next),
+      .q(threshold_reg),
+      .mismatch(unit_mismatch[4])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(2 * CFG4_W)
+  ) u_cluster_width (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(cluster_width_next),
+      .q(cluster_width_reg),
+      .mismatch(unit_mismatch[5])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(2 * ROAD_W)
+  ) u_road_width (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(road_width_next),
+      .q(road_width_reg),
+      .mismatch(unit_mismatch[6])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(2 * CFG4_W)
+  ) u_min_layers (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(min_layers_next),
+      .q(min_layers_reg),
+      .mismatch(unit_mismatch[7])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(2 * CFG4_W)
+  ) u_qual_layers (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(qual_layers_next),
+      .q(qual_layers_reg),
+      .mismatch(unit_mismatch[8])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(2 * CHI2_CUT_W)
+  ) u_qual_chi2 (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(qual_chi2_next),
+      .q(qual_chi2_reg),
+      .mismatch(unit_mismatch[9])
+  );
 
   // Write the global registers
   wire [BCID_W-1:0] orbit_written = {access_data[BCID_W-9:0], orbit_stage_reg};
@@ -574,31 +641,87 @@ module msf_config #(
     end
   end
 
+  msf_tmr_reg #(
+      .WIDTH(BCID_W),
+      .RESET_VALUE(ORBIT_RESET)
+  ) u_orbit_length (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(orbit_length_next),
+      .q(orbit_length_reg),
+      .mismatch(unit_mismatch[10])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(BCID_W)
+  ) u_bcr_value (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(bcr_value_next),
+      .q(bcr_value_reg),
+      .mismatch(unit_mismatch[11])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(8)
+  ) u_cal_delay (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(cal_delay_next),
+      .q(cal_delay_reg),
+      .mismatch(unit_mismatch[12])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(8)
+  ) u_watchdog (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(watchdog_next),
+      .q(watchdog_reg),
+      .mismatch(unit_mismatch[13])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b1)
+  ) u_scrub (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(scrub_next),
+      .q(scrub_reg),
+      .mismatch(unit_mismatch[14])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(REFUSED_W)
+  ) u_refused (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({orbit_refused_next, apply_refused_next}),
+      .q({orbit_refused_reg, apply_refused_reg}),
+      .mismatch(unit_mismatch[15])
+  );
+
   // The stages start at the low bytes of the reset values, so a lone high-byte
   // write keeps the low byte
-  always @(posedge clk) begin
-    if (rst) begin
-      orbit_length_reg <= `MSF_ORBIT_RESET;
-      bcr_value_reg <= {BCID_W{1'b0}};
-      cal_delay_reg <= 8'd0;
-      watchdog_reg <= 8'd0;
-      scrub_reg <= 1'b1;
-      orbit_refused_reg <= 1'b0;
-      apply_refused_reg <= 1'b0;
-      orbit_stage_reg <= ORBIT_RESET_LOW;
-      bcr_stage_reg <= 8'd0;
-    end else begin
-      orbit_length_reg <= orbit_length_next;
-      bcr_value_reg <= bcr_value_next;
-      cal_delay_reg <= cal_delay_next;
-      watchdog_reg <= watchdog_next;
-      scrub_reg <= scrub_next;
-      orbit_refused_reg <= orbit_refused_next;
-      apply_refused_reg <= apply_refused_next;
-      orbit_stage_reg <= orbit_stage_next;
-      bcr_stage_reg <= bcr_stage_next;
-    end
-  end
+  msf_tmr_reg #(
+      .WIDTH(STAGES_W),
+      .RESET_VALUE({ORBIT_RESET_LOW, 8'd0})
+  ) u_stages (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({orbit_stage_next, bcr_stage_next}),
+      .q({orbit_stage_reg, bcr_stage_reg}),
+      .mismatch(unit_mismatch[16])
+  );
 
   // Collect coefficient bytes 0 to 13
   always @(*) begin
@@ -608,70 +731,57 @@ module msf_config #(
     end
   end
 
-  always @(posedge clk) begin
-    if (rst) begin
-      coef_stage_reg <= {STAGE_W{1'b0}};
-    end else begin
-      coef_stage_reg <= coef_stage_next;
-    end
-  end
+  msf_tmr_reg #(
+      .WIDTH(STAGE_W)
+  ) u_coef_stage (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(coef_stage_next),
+      .q(coef_stage_reg),
+      .mismatch(unit_mismatch[17])
+  );
 
-  // Zero every coefficient word during initialization
-  wire init_write = init_busy && !init_done_reg && !rst;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      init_addr_reg <= {COEF_ADDR_W{1'b0}};
-      init_done_reg <= 1'b0;
-    end else if (init_write) begin
-      init_addr_reg <= init_addr_reg + 1'b1;
-      init_done_reg <= (init_addr_reg == COEF_WORDS - 1);
-    end
-  end
-
-  // Share the coefficient RAM ports. A register read takes the read port only
-  // in a cycle without a fitter read, because the fitter is never stalled. The
+  // Share the coefficient RAM read port. A register read takes it only in a
+  // cycle without a fitter read, because the fitter is never stalled. The
   // fitter reads at most four cycles in a row, one per segment, so the read
   // still ends within eight cycles.
   wire rd_coef_first = (rd_state_reg == RD_DECODE) && (target == T_COEF) && (target_byte == 4'd0);
   wire rd_issue = (rd_coef_first || (rd_state_reg == RD_WAIT_RAM)) && !coef_rd_valid;
   wire [COEF_ADDR_W-1:0] rd_issue_addr = (rd_state_reg == RD_WAIT_RAM) ? rd_coef_addr_reg : coef_addr;
+  wire copy_end;
+  wire coef_scrub_fixed;
+  wire coef_scrub_double;
 
-  // Copy one coefficient word in each cycle that the fitter and the register
-  // bus leave the read port free. The fitter leaves at least five cycles of
-  // every crossing, so the 256 words of the large build take about 460 cycles.
-  wire copy_reads_done = copy_index_reg[NUM_LAYERS];
-  wire copy_read = copy_reg && !copy_reads_done && !coef_rd_valid && !rd_issue;
-  wire copy_end = copy_reg && copy_reads_done && !copy_rd_valid_reg && !copy_wr_valid_reg;
-  wire [COEF_ADDR_W-1:0] copy_rd_addr = {live_bank_reg, copy_index_reg[NUM_LAYERS-1:0]};
-  wire [COEF_ADDR_W-1:0] copy_wr_addr = {freed_bank, copy_wr_mask_reg};
-
-  // Select the RAM requests, the fitter first
-  wire ram_rd_en = coef_rd_valid || rd_issue || copy_read;
-  wire [COEF_ADDR_W-1:0] ram_rd_addr = coef_rd_valid ? {coef_rd_bank, coef_rd_mask} :
-      rd_issue ? rd_issue_addr : copy_rd_addr;
-  wire ram_wr_en = init_write || copy_wr_valid_reg || coef_commit;
-  wire [COEF_ADDR_W-1:0] ram_wr_addr = init_write ? init_addr_reg :
-      copy_wr_valid_reg ? copy_wr_addr : coef_addr;
-  wire [COEF_SET_W-1:0] ram_wr_data = init_write ? {COEF_SET_W{1'b0}} :
-      copy_wr_valid_reg ? copy_data_reg : {access_data, coef_stage_reg};
-
-  msf_ram_1r1w #(
-      .DEPTH(COEF_WORDS),
-      .WIDTH(COEF_SET_W)
-  ) u_coef_ram (
+  msf_config_coef #(
+      .NUM_LAYERS (NUM_LAYERS),
+      .COEF_ADDR_W(COEF_ADDR_W)
+  ) u_coef (
       .clk(clk),
-      .wr_en(ram_wr_en),
-      .wr_addr(ram_wr_addr),
-      .wr_data(ram_wr_data),
-      .rd_en(ram_rd_en),
-      .rd_addr(ram_rd_addr),
-      .rd_data(coef_rd_data)
+      .rst(rst),
+      .init_busy(init_busy),
+      .scrub_enable(scrub_reg),
+      .coef_rd_valid(coef_rd_valid),
+      .coef_rd_bank(coef_rd_bank),
+      .coef_rd_mask(coef_rd_mask),
+      .coef_rd_data(coef_rd_data),
+      .coef_rd_err(coef_rd_err),
+      .reg_rd_en(rd_issue),
+      .reg_rd_addr(rd_issue_addr),
+      .commit_en(coef_commit),
+      .commit_addr(coef_addr),
+      .commit_data({access_data, coef_stage_reg}),
+      .copy_begin(drain_end),
+      .copy_active(copy_reg),
+      .copy_from(live_bank_reg),
+      .copy_end(copy_end),
+      .scrub_fixed(coef_scrub_fixed),
+      .scrub_double(coef_scrub_double),
+      .mismatch(unit_mismatch[18])
   );
 
   // Select the value of the addressed register
   reg [CNT_W-1:0] target_value;
-  wire [WORD_W-1:0] mask_word_value = mask_mem[mask_word];
   reg [7:0] status_value;
 
   always @(*) begin
@@ -686,8 +796,8 @@ module msf_config #(
 
   always @(*) begin
     case (target)
-      T_MASK: target_value = {8'd0, mask_word_value[mask_lane*8+:8]};
-      T_OFFSET: target_value = {{(CNT_W - OFFSET_W) {1'b0}}, offset_mem[offset_item]};
+      T_MASK: target_value = {8'd0, access_mask_byte};
+      T_OFFSET: target_value = {{(CNT_W - OFFSET_W) {1'b0}}, access_offset_value};
       T_Z_POS: target_value = {8'd0, z_pos_reg[z_bank_layer*Z_W+:Z_W]};
       T_THRESHOLD: target_value = {12'd0, threshold_reg[addr_bank*CFG4_W+:CFG4_W]};
       T_CLUSTER_WIDTH: target_value = {12'd0, cluster_width_reg[addr_bank*CFG4_W+:CFG4_W]};
@@ -768,120 +878,95 @@ module msf_config #(
     endcase
   end
 
-  always @(posedge clk) begin
-    if (rst) begin
-      rd_state_reg <= RD_IDLE;
-      rd_done_reg  <= 1'b0;
-      rd_data_reg  <= 8'd0;
-      capture_reg  <= {COEF_SET_W{1'b0}};
-    end else begin
-      rd_state_reg <= rd_state_next;
-      rd_done_reg  <= rd_done_next;
-      rd_data_reg  <= rd_data_next;
-      capture_reg  <= capture_next;
-    end
-  end
-
   // Hold the decoded read
-  always @(posedge clk) begin
-    if (rd_state_reg == RD_DECODE) begin
-      rd_kind_reg <= target_kind;
-      rd_byte_reg <= target_byte;
-      rd_coef_addr_reg <= coef_addr;
-      rd_value_reg <= target_value;
-    end
-  end
+  wire rd_hold = rd_state_reg == RD_DECODE;
+
+  msf_tmr_reg #(
+      .WIDTH(READ_W)
+  ) u_read (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({
+        rd_state_next,
+        rd_hold ? target_kind : rd_kind_reg,
+        rd_hold ? target_byte : rd_byte_reg,
+        rd_hold ? coef_addr : rd_coef_addr_reg,
+        rd_hold ? target_value : rd_value_reg,
+        rd_data_next,
+        rd_done_next
+      }),
+      .q({
+        rd_state_reg,
+        rd_kind_reg,
+        rd_byte_reg,
+        rd_coef_addr_reg,
+        rd_value_reg,
+        rd_data_reg,
+        rd_done_reg
+      }),
+      .mismatch(unit_mismatch[19])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(COEF_SET_W)
+  ) u_capture (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(capture_next),
+      .q(capture_reg),
+      .mismatch(unit_mismatch[20])
+  );
 
   // Track an accepted apply until its load in the next crossing
-  always @(posedge clk) begin
-    if (rst) begin
-      apply_recent_reg <= 1'b0;
-      apply_armed_reg  <= 1'b0;
-    end else if (xing_start) begin
-      apply_recent_reg <= apply_accept;
-      apply_armed_reg  <= apply_recent_reg;
+  reg apply_recent_next;
+  reg apply_armed_next;
+  reg live_bank_next;
+  reg [EPOCH_NUM_W-1:0] epoch_next;
+  reg epoch_first_next;
+
+  always @(*) begin
+    if (xing_start) begin
+      apply_recent_next = apply_accept;
+      apply_armed_next  = apply_recent_reg;
     end else begin
-      apply_recent_reg <= apply_recent_reg || apply_accept;
-      apply_armed_reg  <= apply_armed_reg && !apply_load;
+      apply_recent_next = apply_recent_reg || apply_accept;
+      apply_armed_next  = apply_armed_reg && !apply_load;
     end
   end
 
   // Switch the live bank for crossing S
-  always @(posedge clk) begin
-    if (rst) begin
-      live_bank_reg <= 1'b0;
-      epoch_reg <= {EPOCH_NUM_W{1'b0}};
-      epoch_first_reg <= 1'b0;
-    end else if (epoch_switch) begin
-      live_bank_reg <= !live_bank_reg;
-      epoch_reg <= epoch_reg + 1'b1;
-      epoch_first_reg <= 1'b1;
+  always @(*) begin
+    live_bank_next   = live_bank_reg;
+    epoch_next       = epoch_reg;
+    epoch_first_next = epoch_first_reg;
+    if (epoch_switch) begin
+      live_bank_next   = !live_bank_reg;
+      epoch_next       = epoch_reg + 1'b1;
+      epoch_first_next = 1'b1;
     end else if (xing_start) begin
-      epoch_first_reg <= 1'b0;
+      epoch_first_next = 1'b0;
     end
   end
 
-  // Count the drain in cycles from phase 0 of S
-  always @(posedge clk) begin
-    if (rst) begin
-      drain_reg <= 1'b0;
-      drain_left_reg <= {DRAIN_W{1'b0}};
-    end else if (epoch_switch) begin
-      drain_reg <= 1'b1;
-      drain_left_reg <= DRAIN_LAST;
+  // Count the drain in cycles from phase 0 of S, then copy
+  reg drain_next;
+  reg [DRAIN_W-1:0] drain_left_next;
+  reg copy_next;
+
+  always @(*) begin
+    drain_next = drain_reg;
+    drain_left_next = drain_left_reg;
+    if (epoch_switch) begin
+      drain_next = 1'b1;
+      drain_left_next = DRAIN_LAST;
     end else if (drain_end) begin
-      drain_reg <= 1'b0;
+      drain_next = 1'b0;
     end else if (drain_reg) begin
-      drain_left_reg <= drain_left_reg - 1'b1;
+      drain_left_next = drain_left_reg - 1'b1;
     end
-  end
-
-  // Step the bank copy
-  always @(posedge clk) begin
-    if (rst) begin
-      copy_reg <= 1'b0;
-      copy_start_reg <= 1'b0;
-      copy_index_reg <= {COPY_INDEX_W{1'b0}};
-      copy_rd_valid_reg <= 1'b0;
-      copy_wr_valid_reg <= 1'b0;
-    end else begin
-      copy_start_reg <= drain_end;
-      copy_rd_valid_reg <= copy_read;
-      copy_wr_valid_reg <= copy_rd_valid_reg;
-      if (drain_end) begin
-        copy_reg <= 1'b1;
-        copy_index_reg <= {COPY_INDEX_W{1'b0}};
-      end else begin
-        if (copy_end) begin
-          copy_reg <= 1'b0;
-        end
-        if (copy_read) begin
-          copy_index_reg <= copy_index_reg + 1'b1;
-        end
-      end
-    end
-  end
-
-  // Register the copied word before its write
-  always @(posedge clk) begin
-    if (copy_read) begin
-      copy_rd_mask_reg <= copy_index_reg[NUM_LAYERS-1:0];
-    end
-    if (copy_rd_valid_reg) begin
-      copy_wr_mask_reg <= copy_rd_mask_reg;
-      copy_data_reg <= coef_rd_data;
-    end
-  end
-
-  // Report apply decisions to the counters
-  always @(posedge clk) begin
-    if (rst) begin
-      apply_accepted_valid_reg <= 1'b0;
-      apply_refused_valid_reg  <= 1'b0;
-    end else begin
-      apply_accepted_valid_reg <= apply_accept;
-      apply_refused_valid_reg  <= apply_refuse;
-    end
+    copy_next = drain_end || (copy_reg && !copy_end);
   end
 
   // Record the bank and epoch of each crossing
@@ -896,49 +981,87 @@ module msf_config #(
     end
   end
 
+  msf_tmr_reg #(
+      .WIDTH(EPOCH_STATE_W + DRAIN_STATE_W)
+  ) u_epoch (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({
+        live_bank_next,
+        epoch_next,
+        apply_recent_next,
+        apply_armed_next,
+        epoch_first_next,
+        drain_next,
+        drain_left_next,
+        copy_next,
+        drain_end
+      }),
+      .q({
+        live_bank_reg,
+        epoch_reg,
+        apply_recent_reg,
+        apply_armed_reg,
+        epoch_first_reg,
+        drain_reg,
+        drain_left_reg,
+        copy_reg,
+        copy_start_reg
+      }),
+      .mismatch(unit_mismatch[21])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(XING_TABLE_W)
+  ) u_xing_table (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({xing_bank_next, xing_epoch_next, xing_epoch_first_next}),
+      .q({xing_bank_reg, xing_epoch_reg, xing_epoch_first_reg}),
+      .mismatch(unit_mismatch[22])
+  );
+
+  // Report apply decisions and scrub results to the counters
+  wire [INC_W-1:0] scrub_fixed_count = {{(INC_W - 1) {1'b0}}, mask_scrub_fixed} +
+      {{(INC_W - 1) {1'b0}}, offset_scrub_fixed} + {{(INC_W - 1) {1'b0}}, coef_scrub_fixed};
+  wire scrub_double_any = mask_scrub_double || offset_scrub_double || coef_scrub_double;
+
+  msf_tmr_reg #(
+      .WIDTH(REPORT_W)
+  ) u_report (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({apply_accept, apply_refuse, scrub_fixed_count, scrub_double_any}),
+      .q({
+        apply_accepted_valid_reg, apply_refused_valid_reg, ecc_corrected_reg, ecc_uncorrectable_reg
+      }),
+      .mismatch(unit_mismatch[23])
+  );
+
+  // Register the voting mismatches of the unit
+  reg vote_mismatch_reg;
+
   always @(posedge clk) begin
     if (rst) begin
-      xing_bank_reg <= {XING_SLOTS{1'b0}};
-      xing_epoch_reg <= {XING_SLOTS * EPOCH_W{1'b0}};
-      xing_epoch_first_reg <= {XING_SLOTS{1'b0}};
+      vote_mismatch_reg <= 1'b0;
     end else begin
-      xing_bank_reg <= xing_bank_next;
-      xing_epoch_reg <= xing_epoch_next;
-      xing_epoch_first_reg <= xing_epoch_first_next;
+      vote_mismatch_reg <= |unit_mismatch;
     end
   end
-
-  // Read one mask bit per port
-  genvar port;
-  generate
-    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_mask_port
-      wire [LAYER_W-1:0] layer = mask_rd_layer[port*LAYER_W+:LAYER_W];
-      wire [STRIP_W-1:0] strip = mask_rd_strip[port*STRIP_W+:STRIP_W];
-      wire [MASK_WORD_INDEX_W-1:0] word = {mask_rd_bank[port], layer, strip[STRIP_W-1:5]};
-      wire [WORD_W-1:0] word_value = mask_mem[word];
-
-      always @(posedge clk) begin
-        mask_rd_bit_reg[port] <= word_value[strip[4:0]];
-      end
-    end
-  endgenerate
-
-  // Flatten the tables
-  genvar item;
-  generate
-    for (item = 0; item < OFFSET_ITEMS; item = item + 1) begin : g_offset
-      assign offsets[item*OFFSET_W+:OFFSET_W] = offset_mem[item];
-    end
-  endgenerate
 
   assign reg_rd_data = rd_data_reg;
   assign reg_rd_done = rd_done_reg;
   assign apply_accepted_valid = apply_accepted_valid_reg;
   assign apply_refused_valid = apply_refused_valid_reg;
+  assign ecc_corrected = ecc_corrected_reg;
+  assign ecc_uncorrectable = ecc_uncorrectable_reg;
+  assign vote_mismatch = vote_mismatch_reg;
   assign xing_bank = xing_bank_reg;
   assign xing_epoch = xing_epoch_reg;
   assign xing_epoch_first = xing_epoch_first_reg;
-  assign mask_rd_bit = mask_rd_bit_reg;
   assign z_pos = z_pos_reg;
   assign threshold = threshold_reg;
   assign cluster_width = cluster_width_reg;

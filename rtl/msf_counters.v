@@ -6,14 +6,15 @@ module msf_counters (
     input                                         clk,
     input                                         rst,
     input  [`MSF_NUM_COUNTERS*`MSF_CNT_INC_W-1:0] inc,
-    output [    `MSF_NUM_COUNTERS*`MSF_CNT_W-1:0] counters
+    output [    `MSF_NUM_COUNTERS*`MSF_CNT_W-1:0] counters,
+    output                                        vote_mismatch
 );
 
   localparam CNT_W = `MSF_CNT_W;
   localparam INC_W = `MSF_CNT_INC_W;
   localparam NUM_COUNTERS = `MSF_NUM_COUNTERS;
 
-  reg     [NUM_COUNTERS*CNT_W-1:0] count_reg;
+  wire    [NUM_COUNTERS*CNT_W-1:0] count_reg;
   reg     [NUM_COUNTERS*CNT_W-1:0] count_next;
   reg     [               CNT_W:0] sum;
   integer                          index;
@@ -32,14 +33,31 @@ module msf_counters (
     end
   end
 
+  // Vote every counter
+  wire count_mismatch;
+
+  msf_tmr_reg #(
+      .WIDTH(NUM_COUNTERS * CNT_W)
+  ) u_count (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(count_next),
+      .q(count_reg),
+      .mismatch(count_mismatch)
+  );
+
+  reg vote_mismatch_reg;
+
   always @(posedge clk) begin
     if (rst) begin
-      count_reg <= {NUM_COUNTERS * CNT_W{1'b0}};
+      vote_mismatch_reg <= 1'b0;
     end else begin
-      count_reg <= count_next;
+      vote_mismatch_reg <= count_mismatch;
     end
   end
 
   assign counters = count_reg;
+  assign vote_mismatch = vote_mismatch_reg;
 
 endmodule

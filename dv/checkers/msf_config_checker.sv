@@ -3,8 +3,7 @@
 `include "msf_defs.vh"
 
 module msf_config_checker #(
-    parameter NUM_LAYERS  = 8,
-    parameter COEF_ADDR_W = NUM_LAYERS + 1
+    parameter NUM_LAYERS = 8
 ) (
     input                                  clk,
     input                                  rst,
@@ -15,13 +14,6 @@ module msf_config_checker #(
     input                                  reg_rd_valid,
     input                                  reg_rd_done,
     input                                  coef_rd_valid,
-    input                                  coef_rd_bank,
-    input [                NUM_LAYERS-1:0] coef_rd_mask,
-    input                                  ram_rd_en,
-    input [               COEF_ADDR_W-1:0] ram_rd_addr,
-    input                                  ram_wr_en,
-    input                                  init_write,
-    input                                  init_done,
     input                                  coef_commit,
     input                                  live_bank,
     input [                           7:0] epoch,
@@ -38,8 +30,7 @@ module msf_config_checker #(
     input                                  epoch_switch,
     input                                  drain,
     input                                  copy,
-    input                                  copy_read,
-    input                                  copy_write,
+    input                                  copy_start,
     input                                  rd_issue,
     input                                  post_write,
     input                                  post_valid,
@@ -85,20 +76,12 @@ module msf_config_checker #(
   a_done_pending :
   assert property (@(posedge clk) disable iff (rst) reg_rd_done |-> read_pending);
 
-  // The fitter owns the coefficient read port
-  a_fitter_read :
-  assert property (@(posedge clk) disable iff (rst)
-    coef_rd_valid |-> ram_rd_en && ram_rd_addr == {coef_rd_bank, coef_rd_mask});
-
-  // Initialization writes every word before it ends
-  a_init_done :
-  assert property (@(posedge clk) disable iff (rst) $fell(init_busy) |-> init_done);
-
-  a_init_alone :
-  assert property (@(posedge clk) disable iff (rst) init_write |-> !coef_commit);
+  // A register read never takes a fitter cycle
+  a_fitter_first :
+  assert property (@(posedge clk) disable iff (rst) coef_rd_valid |-> !rd_issue);
 
   a_no_commit_in_init :
-  assert property (@(posedge clk) disable iff (rst) ram_wr_en && init_busy |-> init_write);
+  assert property (@(posedge clk) disable iff (rst) coef_commit |-> !init_busy);
 
   // Crossing table follows the live bank
   a_xing_entry :
@@ -156,12 +139,9 @@ module msf_config_checker #(
   a_copy_length :
   assert property (@(posedge clk) disable iff (rst) copy |-> copy_age < COPY_LIMIT);
 
-  // The copy uses only free read cycles
-  a_copy_read_free :
-  assert property (@(posedge clk) disable iff (rst) copy_read |-> !coef_rd_valid && !rd_issue && copy);
-
-  a_copy_write_alone :
-  assert property (@(posedge clk) disable iff (rst) copy_write |-> !coef_commit && !init_write);
+  // The flop tables are copied in the first cycle of the copy
+  a_copy_start :
+  assert property (@(posedge clk) disable iff (rst) copy_start |-> copy && $past(drain));
 
   // Shadow writes wait while the banks are busy
   a_commit_outside_hold :
@@ -191,13 +171,6 @@ bind msf_config msf_config_checker #(
     .reg_rd_valid(reg_rd_valid),
     .reg_rd_done(reg_rd_done),
     .coef_rd_valid(coef_rd_valid),
-    .coef_rd_bank(coef_rd_bank),
-    .coef_rd_mask(coef_rd_mask),
-    .ram_rd_en(ram_rd_en),
-    .ram_rd_addr(ram_rd_addr),
-    .ram_wr_en(ram_wr_en),
-    .init_write(init_write),
-    .init_done(init_done_reg),
     .coef_commit(coef_commit),
     .live_bank(live_bank_reg),
     .epoch(epoch_reg),
@@ -214,8 +187,7 @@ bind msf_config msf_config_checker #(
     .epoch_switch(epoch_switch),
     .drain(drain_reg),
     .copy(copy_reg),
-    .copy_read(copy_read),
-    .copy_write(copy_wr_valid_reg),
+    .copy_start(copy_start_reg),
     .rd_issue(rd_issue),
     .post_write(post_write),
     .post_valid(post_valid_reg),

@@ -2,7 +2,9 @@
 
 `include "msf_defs.vh"
 
-module tb_config #(
+module tb_config
+  import msf_ecc_pkg::*;
+#(
     parameter NUM_LAYERS = 8,
     parameter NUM_STRIPS = 512,
     parameter NUM_PORTS  = 4,
@@ -14,6 +16,9 @@ module tb_config #(
   localparam STRIP_W = $clog2(NUM_STRIPS);
   localparam CENT_W = STRIP_W + 3;
   localparam OFFSET_W = CENT_W + 1;
+  localparam OFFSET_CODE_W = OFFSET_W + OffsetCheckW;
+  localparam MASK_CODE_W = MaskDataW + MaskCheckW;
+  localparam COEF_CODE_W = CoefDataW + CoefCheckW;
   localparam L = NUM_LAYERS;
   localparam NS = NUM_SLOPES;
   localparam MASKS = 1 << L;
@@ -35,6 +40,7 @@ module tb_config #(
   localparam FIT_DELAY = `MSF_FIT_XING_DELAY;
   localparam MAX_LATENESS = `MSF_MAX_LATENESS;
   localparam READ_LIMIT = 8;
+  localparam READ_CYCLES = 4;
   localparam REPLAY_MARGIN = 4;
   localparam MAX_ERRORS = 20;
   localparam CYCLE_LIMIT = 200000;
@@ -79,7 +85,8 @@ module tb_config #(
   logic [NUM_PORTS*LAYER_W-1:0] mask_rd_layer = '0;
   logic [NUM_PORTS*STRIP_W-1:0] mask_rd_strip = '0;
   logic [NUM_PORTS-1:0] mask_rd_bit;
-  logic [2*L*NS*OFFSET_W-1:0] offsets;
+  logic [NUM_PORTS-1:0] mask_rd_err;
+  logic [2*L*NS*OFFSET_CODE_W-1:0] offsets;
   logic [2*L*8-1:0] z_pos;
   logic [7:0] threshold;
   logic [7:0] cluster_width;
@@ -91,11 +98,15 @@ module tb_config #(
   logic coef_rd_bank = 1'b0;
   logic [L-1:0] coef_rd_mask = '0;
   logic [COEF_W-1:0] coef_rd_data;
+  logic coef_rd_err;
   logic [11:0] orbit_length;
   logic [11:0] bcr_value;
   logic [7:0] cal_delay;
   logic [7:0] watchdog_margin;
   logic scrub_enable;
+  logic [`MSF_CNT_INC_W-1:0] ecc_corrected;
+  logic ecc_uncorrectable;
+  logic vote_mismatch;
 
   int cyc;
   int xing;
@@ -133,6 +144,7 @@ module tb_config #(
       .mask_rd_layer(mask_rd_layer),
       .mask_rd_strip(mask_rd_strip),
       .mask_rd_bit(mask_rd_bit),
+      .mask_rd_err(mask_rd_err),
       .offsets(offsets),
       .z_pos(z_pos),
       .threshold(threshold),
@@ -145,11 +157,15 @@ module tb_config #(
       .coef_rd_bank(coef_rd_bank),
       .coef_rd_mask(coef_rd_mask),
       .coef_rd_data(coef_rd_data),
+      .coef_rd_err(coef_rd_err),
       .orbit_length(orbit_length),
       .bcr_value(bcr_value),
       .cal_delay(cal_delay),
       .watchdog_margin(watchdog_margin),
-      .scrub_enable(scrub_enable)
+      .scrub_enable(scrub_enable),
+      .ecc_corrected(ecc_corrected),
+      .ecc_uncorrectable(ecc_uncorrectable),
+      .vote_mismatch(vote_mismatch)
   );
 
   // Fixed counter values for register reads
@@ -237,6 +253,21 @@ module tb_config #(
   logic [NUM_PORTS-1:0] mask_check;
   logic [COEF_W-1:0] exp_coef;
   bit coef_check;
+  logic [NUM_PORTS-1:0] exp_mask_err;
+  bit exp_coef_err;
+
+  // Table words holding a double error, by word index
+  bit bad_mask_word[int];
+  bit bad_coef_word[int];
+
+  // Directed datapath reads, -1 when the background chooses
+  int force_mask_word[NUM_PORTS];
+  int force_coef_word;
+
+  // Protection events seen at the outputs
+  int corrected_seen = 0;
+  int uncorrectable_seen = 0;
+  int mismatch_seen = 0;
 
   function automatic int small_width(input int index);
     return (index == SMALL_ROAD || index == SMALL_CHI2) ? 8 : 4;
@@ -532,6 +563,8 @@ module tb_config #(
     posted_data.delete();
     wr_prev_valid = 1'b0;
     rd_active = 1'b0;
+    force_coef_word = -1;
+    foreach (force_mask_word[port]) force_mask_word[port] = -1;
   endtask
 
   // Start the copy after the drain
@@ -578,11 +611,18 @@ module tb_config #(
     // Expect datapath reads from the contents before this cycle's writes
     for (int port = 0; port < NUM_PORTS; port++) begin
       mask_check[port] = !rst && xing >= INIT_XINGS;
+      exp_mask_err[port] = bad_mask_word.exists(
+          mask_word_index(
+              mask_rd_bank[port],
+              mask_rd_layer[port*LAYER_W+:LAYER_W],
+              mask_rd_strip[port*STRIP_W+:STRIP_W])
+      );
       exp_mask_bit[port] = mask_m[mask_rd_bank[port]][mask_rd_layer[port*LAYER_W+:LAYER_W]]
                                  [mask_rd_strip[port*STRIP_W+:STRIP_W]];
     end
     coef_check = coef_rd_valid;
-    exp_coef   = coef_m[coef_rd_bank][coef_rd_mask];
+    exp_coef = coef_m[coef_rd_bank][coef_rd_mask];
+    exp_coef_err = bad_coef_word.exists(int'({coef_rd_bank, coef_rd_mask}));
 
     // Decode a register read
     if (rd_active && cyc == rd_decode_cyc) begin
@@ -632,12 +672,23 @@ module tb_config #(
            ));
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (mask_check[port] && mask_rd_bit[port] !== exp_mask_bit[port]) begin
+      if (mask_check[port] && mask_rd_err[port] !== exp_mask_err[port]) begin
+        fail($sformatf(
+             "mask port %0d double error flag %b, expected %b",
+             port,
+             mask_rd_err[port],
+             exp_mask_err[port]
+             ));
+      end
+      if (mask_check[port] && !exp_mask_err[port] && mask_rd_bit[port] !== exp_mask_bit[port]) begin
         fail($sformatf(
              "mask port %0d bit %b, expected %b", port, mask_rd_bit[port], exp_mask_bit[port]));
       end
     end
-    if (coef_check && coef_rd_data !== exp_coef) begin
+    if (coef_check && coef_rd_err !== exp_coef_err) begin
+      fail($sformatf("coefficient double error flag %b, expected %b", coef_rd_err, exp_coef_err));
+    end
+    if (coef_check && !exp_coef_err && coef_rd_data !== exp_coef) begin
       fail($sformatf("coefficient read %h, expected %h", coef_rd_data, exp_coef));
     end
 
@@ -693,10 +744,26 @@ module tb_config #(
     end
   endtask
 
-  // Compare every table of both banks
+  // Expected codewords of the model, from the code model of the testbench
+  function automatic logic [MASK_CODE_W-1:0] mask_code_m(int bank, int layer, int word_index);
+    logic [MaxDataW-1:0] data = '0;
+    for (int bit_index = 0; bit_index < 32; bit_index++) begin
+      data[bit_index] = mask_m[bank][layer][word_index*32+bit_index];
+    end
+    return MASK_CODE_W'(encode(data, MaskDataW, MaskCheckW));
+  endfunction
+
+  function automatic logic [OFFSET_CODE_W-1:0] offset_code_m(int bank, int layer, int slope);
+    return OFFSET_CODE_W'(encode(MaxDataW'(offset_m[bank][layer][slope]), OFFSET_W, OffsetCheckW));
+  endfunction
+
+  function automatic logic [COEF_CODE_W-1:0] coef_code_m(int bank, int mask);
+    return COEF_CODE_W'(encode(MaxDataW'(coef_m[bank][mask]), CoefDataW, CoefCheckW));
+  endfunction
+
+  // Compare every stored codeword of both banks
   task automatic check_tables(input string where);
     int errors_before;
-    logic [31:0] word;
     errors_before = errors;
     if (copy_m || drain_m || posted_addr.size() > 0) begin
       fail({"tables compared while the banks are busy at ", where});
@@ -704,21 +771,16 @@ module tb_config #(
     for (int bank = 0; bank < 2; bank++) begin
       for (int layer = 0; layer < L; layer++) begin
         for (int word_index = 0; word_index < MASK_WORDS_PER_LAYER; word_index++) begin
-          word = dut.mask_mem[(bank*L+layer)*MASK_WORDS_PER_LAYER+word_index];
-          for (int bit_index = 0; bit_index < 32; bit_index++) begin
-            if (word[bit_index] !== mask_m[bank][layer][word_index*32+bit_index]) begin
-              fail($sformatf(
-                   "%s: mask bank %0d layer %0d strip %0d",
-                   where,
-                   bank,
-                   layer,
-                   word_index * 32 + bit_index
-                   ));
-            end
+          if (dut.u_tables.mask_mem[(bank*L+layer)*MASK_WORDS_PER_LAYER+word_index] !== mask_code_m(
+                  bank, layer, word_index
+              )) begin
+            fail($sformatf("%s: mask bank %0d layer %0d word %0d", where, bank, layer, word_index));
           end
         end
         for (int slope = 0; slope < NS; slope++) begin
-          if (offsets[((bank*L+layer)*NS+slope)*OFFSET_W+:OFFSET_W] !== offset_m[bank][layer][slope]) begin
+          if (offsets[((bank*L+layer)*NS+slope)*OFFSET_CODE_W+:OFFSET_CODE_W] !== offset_code_m(
+                  bank, layer, slope
+              )) begin
             fail($sformatf("%s: offset bank %0d layer %0d slope %0d", where, bank, layer, slope));
           end
         end
@@ -727,7 +789,7 @@ module tb_config #(
         end
       end
       for (int mask = 0; mask < MASKS; mask++) begin
-        if (dut.u_coef_ram.mem[bank*MASKS+mask] !== coef_m[bank][mask]) begin
+        if (dut.u_coef.u_coef_ram.mem[bank*MASKS+mask] !== coef_code_m(bank, mask)) begin
           fail($sformatf("%s: coefficients bank %0d mask %0d", where, bank, mask));
         end
       end
@@ -761,14 +823,35 @@ module tb_config #(
       mask_rd_bank[port] = bank_of_xing.exists(read_xing) ? bank_of_xing[read_xing] : live_m;
       mask_rd_layer[port*LAYER_W+:LAYER_W] = LAYER_W'($urandom_range(L - 1, 0));
       mask_rd_strip[port*STRIP_W+:STRIP_W] = STRIP_W'($urandom_range(NUM_STRIPS - 1, 0));
+      if (force_mask_word[port] >= 0) begin
+        mask_rd_bank[port] = 1'(force_mask_word[port] / (L * MASK_WORDS_PER_LAYER));
+        mask_rd_layer[port*LAYER_W+:LAYER_W] =
+            LAYER_W'(force_mask_word[port] / MASK_WORDS_PER_LAYER % L);
+        mask_rd_strip[port*STRIP_W+:STRIP_W] = STRIP_W'(
+            (force_mask_word[port] % MASK_WORDS_PER_LAYER) * 32 + $urandom_range(31, 0));
+      end
     end
 
     // Read coefficients in four cycles of every crossing
     read_xing = xing - FIT_DELAY;
-    coef_rd_valid = xing >= INIT_XINGS && phase >= 5 && read_xing >= last_resync_xing;
+    coef_rd_valid = fitter_reads(cyc);
     coef_rd_bank = bank_of_xing.exists(read_xing) ? bank_of_xing[read_xing] : 1'b0;
     coef_rd_mask = L'($urandom());
+    if (force_coef_word >= 0) begin
+      {coef_rd_bank, coef_rd_mask} = (L + 1)'(force_coef_word);
+    end
   endtask
+
+  // Cycles in which the fitter reads the coefficients
+  function automatic bit fitter_reads(input int at_cycle);
+    int at_xing = at_cycle / XING;
+    return at_xing >= INIT_XINGS && at_cycle % XING >= 5 && at_xing - FIT_DELAY >= last_resync_xing;
+  endfunction
+
+  // Word index of a mask read
+  function automatic int mask_word_index(input bit bank, input int layer, input int strip);
+    return (int'(bank) * L + layer) * MASK_WORDS_PER_LAYER + strip / 32;
+  endfunction
 
   // Advance one cycle
   task automatic tick();
@@ -807,14 +890,26 @@ module tb_config #(
     tick();
   endtask
 
+  // Reads of COEF byte 0 wait for a cycle without a fitter read
+  function automatic bit reads_ram(input logic [15:0] addr);
+    int offset = int'(addr[13:0]);
+    return !addr[15] && offset >= 'h1000 && offset < 'h1000 + 16 * MASKS && offset % 16 == 0;
+  endfunction
+
   task automatic bus_read(input logic [15:0] addr, output logic [7:0] data);
     int waited;
+    int expect_waited;
     reg_rd_valid = 1'b1;
     reg_addr = addr;
     rd_active = 1'b1;
     rd_addr = addr;
     rd_decode_cyc = cyc + 2;
     rd_expect_set = 1'b0;
+    expect_waited = READ_CYCLES;
+    if (reads_ram(addr)) begin
+      while (fitter_reads(rd_decode_cyc + expect_waited - READ_CYCLES)) begin expect_waited++;
+          end
+    end
     waited = 0;
     do begin
       tick();
@@ -828,6 +923,8 @@ module tb_config #(
       fail($sformatf("read of %h done before its decode", addr));
     end else if ((reg_rd_data & rd_care) !== (rd_expect & rd_care)) begin
       fail($sformatf("read of %h returned %h, expected %h", addr, reg_rd_data, rd_expect));
+    end else if (waited != expect_waited) begin
+      fail($sformatf("read of %h took %0d cycles, expected %0d", addr, waited, expect_waited));
     end
   endtask
 
@@ -932,6 +1029,299 @@ module tb_config #(
           bus_check(addr + 16'(byte_index));
         end
       end
+    end
+  endtask
+
+  // Protection tests
+
+  localparam MASK_WORDS = 2 * L * MASK_WORDS_PER_LAYER;
+  localparam OFFSET_WORDS = 2 * L * NS;
+  localparam COEF_WORDS = 2 * MASKS;
+  localparam COEF_PASS = (COEF_WORDS * XING + 4) / 5;
+  localparam SCRUB_PASS_MAX = (OFFSET_WORDS > COEF_PASS) ? OFFSET_WORDS : COEF_PASS;
+  localparam SCRUB_PASS_MARGIN = 32;
+  localparam NUM_FLIPS = 16;
+
+  // Words injected with errors
+  int single_mask[$];
+  int single_offset[$];
+  int single_coef[$];
+  int double_mask[$];
+  int double_offset[$];
+  int double_coef[$];
+  logic [COEF_CODE_W-1:0] double_code[$];
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      corrected_seen <= corrected_seen + int'(ecc_corrected);
+      uncorrectable_seen <= uncorrectable_seen + int'(ecc_uncorrectable);
+      mismatch_seen <= mismatch_seen + int'(vote_mismatch);
+    end
+  end
+
+  // Flip bits of stored codewords, as an upset would
+  task automatic flip_mask(input int word, input int bit_index);
+    logic [MASK_CODE_W-1:0] code;
+    code = dut.u_tables.mask_mem[word];
+    code[bit_index] = !code[bit_index];
+    dut.u_tables.mask_mem[word] = code;
+  endtask
+
+  task automatic flip_offset(input int word, input int bit_index);
+    logic [OFFSET_CODE_W-1:0] code;
+    code = dut.u_tables.offset_mem[word];
+    code[bit_index] = !code[bit_index];
+    dut.u_tables.offset_mem[word] = code;
+  endtask
+
+  task automatic flip_coef(input int word, input int bit_index);
+    logic [COEF_CODE_W-1:0] code;
+    code = dut.u_coef.u_coef_ram.mem[word];
+    code[bit_index] = !code[bit_index];
+    dut.u_coef.u_coef_ram.mem[word] = code;
+  endtask
+
+  // Pick a word of one bank that no earlier injection used
+  function automatic int pick_word(input int bank, input int bank_words, ref int used[$]);
+    int word;
+    do begin
+      word = bank * bank_words + $urandom_range(bank_words - 1, 0);
+    end while (word inside {used});
+    return word;
+  endfunction
+
+  // Register address of a table word, live or shadow by its bank
+  function automatic logic [15:0] bank_addr(input int bank, input int offset);
+    return {1'b0, bank == int'(live_m), 14'(offset)};
+  endfunction
+
+  function automatic int mask_offset(input int word);
+    return (word / MASK_WORDS_PER_LAYER % L) * 64 + (word % MASK_WORDS_PER_LAYER) * 4;
+  endfunction
+
+  function automatic int offset_offset(input int word);
+    return 'h0200 + 2 * ((word / NS % L) * 64 + word % NS);
+  endfunction
+
+  function automatic int coef_offset(input int word);
+    return 'h1000 + 16 * (word % MASKS);
+  endfunction
+
+  // Read a word on the datapath port and over the bus
+  task automatic read_mask_word(input int word, input bit with_bus);
+    force_mask_word[0] = word;
+    idle(2);
+    force_mask_word[0] = -1;
+    if (with_bus) begin
+      for (int byte_index = 0; byte_index < 4; byte_index++) begin
+        bus_check(bank_addr(word / (MASK_WORDS / 2), mask_offset(word) + byte_index));
+      end
+    end
+  endtask
+
+  task automatic read_coef_word(input int word, input bit with_bus);
+    force_coef_word = word;
+    idle(XING);
+    force_coef_word = -1;
+    if (with_bus) begin
+      for (int byte_index = 0; byte_index < 15; byte_index++) begin
+        bus_check(bank_addr(word / MASKS, coef_offset(word) + byte_index));
+      end
+    end
+  endtask
+
+  // Classify a stored word with the code model
+  function automatic int offset_state(input int word);
+    return classify(MaxCodeW'(offsets[word*OFFSET_CODE_W+:OFFSET_CODE_W]), OFFSET_W, OffsetCheckW);
+  endfunction
+
+  // Single errors in every table of both banks
+  task automatic test_single_errors(input int per_table);
+    int corrected_before;
+    int word;
+    $display("config: single errors, %0d words per table and bank", per_table);
+    bus_write(`MSF_REG_SCRUB, 8'd0);
+    idle(4);
+    corrected_before = corrected_seen;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int index = 0; index < per_table; index++) begin
+        word = pick_word(bank, MASK_WORDS / 2, single_mask);
+        single_mask.push_back(word);
+        flip_mask(word, $urandom_range(MASK_CODE_W - 1, 0));
+        word = pick_word(bank, OFFSET_WORDS / 2, single_offset);
+        single_offset.push_back(word);
+        flip_offset(word, $urandom_range(OFFSET_CODE_W - 1, 0));
+        word = pick_word(bank, COEF_WORDS / 2, single_coef);
+        single_coef.push_back(word);
+        flip_coef(word, $urandom_range(COEF_CODE_W - 1, 0));
+      end
+    end
+
+    // Corrected on every read while the scrub is off
+    foreach (single_mask[index]) read_mask_word(single_mask[index], index < 2);
+    foreach (single_coef[index]) read_coef_word(single_coef[index], index < 2);
+    foreach (single_offset[index]) begin
+      if (offset_state(single_offset[index]) != 1) begin
+        fail($sformatf("offset word %0d does not hold a single error", single_offset[index]));
+      end
+      if (index < 2) begin
+        bus_check(bank_addr(
+                  single_offset[index] / (OFFSET_WORDS / 2), offset_offset(single_offset[index])));
+        bus_check(bank_addr(
+                  single_offset[index] / (OFFSET_WORDS / 2), offset_offset(single_offset[index]) + 1
+                  ));
+      end
+    end
+    if (corrected_seen != corrected_before) begin
+      fail("words corrected while the scrub is off");
+    end
+
+    // Scrubbed within one pass and counted once each
+    $display("config: scrub pass of at most %0d cycles", SCRUB_PASS_MAX);
+    bus_write(`MSF_REG_SCRUB, 8'd1);
+    idle(SCRUB_PASS_MAX + SCRUB_PASS_MARGIN);
+    if (corrected_seen - corrected_before != 6 * per_table) begin
+      fail($sformatf(
+           "ECC_CORRECTED counted %0d words, expected %0d",
+           corrected_seen - corrected_before,
+           6 * per_table
+           ));
+    end
+    $display("config: %0d words corrected by the scrub", corrected_seen - corrected_before);
+    check_tables("after the scrub of single errors");
+    single_mask.delete();
+    single_offset.delete();
+    single_coef.delete();
+  endtask
+
+  // Double errors in both banks, flagged on read and left by the scrub
+  task automatic test_double_errors();
+    int corrected_before;
+    int uncorrectable_before;
+    int first;
+    int second;
+    int bank;
+    int word;
+    $display("config: double errors");
+    bus_write(`MSF_REG_SCRUB, 8'd0);
+    idle(4);
+    corrected_before = corrected_seen;
+    uncorrectable_before = uncorrectable_seen;
+    for (int index = 0; index < 2; index++) begin
+      bank   = index == 0 ? int'(!live_m) : int'(live_m);
+      first  = $urandom_range(MASK_CODE_W - 1, 0);
+      second = (first + $urandom_range(MASK_CODE_W - 1, 1)) % MASK_CODE_W;
+      word   = pick_word(bank, MASK_WORDS / 2, double_mask);
+      double_mask.push_back(word);
+      flip_mask(word, first);
+      flip_mask(word, second);
+      bad_mask_word[word] = 1'b1;
+      first = $urandom_range(COEF_CODE_W - 1, 0);
+      second = (first + $urandom_range(COEF_CODE_W - 1, 1)) % COEF_CODE_W;
+      word = pick_word(bank, COEF_WORDS / 2, double_coef);
+      double_coef.push_back(word);
+      flip_coef(word, first);
+      flip_coef(word, second);
+      double_code.push_back(dut.u_coef.u_coef_ram.mem[word]);
+      bad_coef_word[word] = 1'b1;
+    end
+    first  = $urandom_range(OFFSET_CODE_W - 1, 0);
+    second = (first + $urandom_range(OFFSET_CODE_W - 1, 1)) % OFFSET_CODE_W;
+    word   = pick_word(int'(!live_m), OFFSET_WORDS / 2, double_offset);
+    double_offset.push_back(word);
+    flip_offset(word, first);
+    flip_offset(word, second);
+
+    // Flagged on every datapath read
+    foreach (double_mask[index]) read_mask_word(double_mask[index], 1'b0);
+    foreach (double_coef[index]) read_coef_word(double_coef[index], 1'b0);
+    if (offset_state(double_offset[0]) != 2) begin
+      fail("offset word does not hold a double error");
+    end
+
+    // Counted on every scrub pass and left as they are
+    bus_write(`MSF_REG_SCRUB, 8'd1);
+    idle(SCRUB_PASS_MAX + SCRUB_PASS_MARGIN);
+    if (uncorrectable_seen - uncorrectable_before < 5 || corrected_seen != corrected_before) begin
+      fail($sformatf(
+           "scrub counted %0d double and %0d single errors, expected at least 5 and 0",
+           uncorrectable_seen - uncorrectable_before,
+           corrected_seen - corrected_before
+           ));
+    end
+    $display("config: %0d double errors counted by the scrub",
+             uncorrectable_seen - uncorrectable_before);
+    foreach (double_coef[index]) begin
+      if (dut.u_coef.u_coef_ram.mem[double_coef[index]] !== double_code[index]) begin
+        fail($sformatf("scrub rewrote coefficient word %0d with a double error", double_coef[index]
+             ));
+      end
+    end
+    if (offset_state(
+            double_offset[0]
+        ) != 2 || classify(
+            MaxCodeW'(dut.u_tables.mask_mem[double_mask[0]]), MaskDataW, MaskCheckW
+        ) != 2) begin
+      fail("scrub rewrote a word with a double error");
+    end
+
+    // Rewrite every byte of the shadow words, deposit the live words
+    for (int byte_index = 0; byte_index < 4; byte_index++) begin
+      model_byte_rewrite(mask_offset(double_mask[0]) + byte_index);
+    end
+    for (int byte_index = 0; byte_index < 2; byte_index++) begin
+      model_byte_rewrite(offset_offset(double_offset[0]) + byte_index);
+    end
+    for (int byte_index = 0; byte_index < 15; byte_index++) begin
+      model_byte_rewrite(coef_offset(double_coef[0]) + byte_index);
+    end
+    // Expect clean reads from the cycle of the deposit on
+    bad_mask_word.delete();
+    bad_coef_word.delete();
+    word = double_mask[1];
+    dut.u_tables.mask_mem[word] =
+        mask_code_m(int'(live_m), word / MASK_WORDS_PER_LAYER % L, word % MASK_WORDS_PER_LAYER);
+    dut.u_coef.u_coef_ram.mem[double_coef[1]] = coef_code_m(int'(live_m), double_coef[1] % MASKS);
+    idle(2);
+    double_mask.delete();
+    double_offset.delete();
+    double_coef.delete();
+    double_code.delete();
+    check_tables("after the double errors were rewritten");
+  endtask
+
+  // Write a shadow byte with the value the model holds
+  task automatic model_byte_rewrite(input int offset);
+    int kind;
+    int byte_index;
+    logic [COEF_W-1:0] value;
+    bank_read(!live_m, offset, kind, byte_index, value);
+    bus_write({2'b00, 14'(offset)}, value[byte_index*8+:8]);
+  endtask
+
+  // Single upsets in copies of voted registers
+  task automatic test_voted_upsets(input int count);
+    int mismatch_before;
+    int choice;
+    $display("config: %0d upsets in voted registers", count);
+    mismatch_before = mismatch_seen;
+    for (int index = 0; index < count; index++) begin
+      choice = $urandom_range(7, 0);
+      case (choice)
+        0: dut.u_threshold.u_copy_b.value_reg[$urandom_range(7, 0)] ^= 1'b1;
+        1: dut.u_xing_table.u_copy_a.value_reg[$urandom_range(95, 0)] ^= 1'b1;
+        2: dut.u_epoch.u_copy_c.value_reg[$urandom_range(21, 0)] ^= 1'b1;
+        3: dut.u_tables.u_offset_scrub_ptr.u_copy_a.value_reg[0] ^= 1'b1;
+        4: dut.u_coef.u_scrub.u_copy_b.value_reg[$urandom_range(2*L+4, 0)] ^= 1'b1;
+        5: dut.u_orbit_length.u_copy_c.value_reg[$urandom_range(11, 0)] ^= 1'b1;
+        6: dut.u_capture.u_copy_a.value_reg[$urandom_range(COEF_W-1, 0)] ^= 1'b1;
+        default: dut.u_z_pos.u_copy_b.value_reg[$urandom_range(2*L*8-1, 0)] ^= 1'b1;
+      endcase
+      idle($urandom_range(12, 3));
+    end
+    if (mismatch_seen - mismatch_before != count) begin
+      fail($sformatf(
+           "%0d voting corrections counted, expected %0d", mismatch_seen - mismatch_before, count));
     end
   endtask
 
@@ -1097,6 +1487,17 @@ module tb_config #(
     wait_idle_banks("apply after the resync");
     check_tables("after the resync");
 
+    // Protection of the tables and the voted registers
+    test_single_errors(3);
+    test_double_errors();
+    test_voted_upsets(NUM_FLIPS);
+    $display("config: apply with the scrub running");
+    write_random_config(2);
+    wait_until(xing + 1, 1);
+    send_apply();
+    wait_idle_banks("apply with the scrub running");
+    check_tables("after the apply with the scrub running");
+
     // Staged global registers
     $display("config: orbit length and crossing-reset value");
     bus_write(`MSF_REG_ORBIT_LENGTH, 8'd16);
@@ -1168,6 +1569,10 @@ module tb_config #(
            accepted_count,
            refused_count
            ));
+    end
+    if (mismatch_seen != NUM_FLIPS) begin
+      fail($sformatf(
+           "%0d voting corrections in the whole run, expected %0d", mismatch_seen, NUM_FLIPS));
     end
     $display("config: %0d applies accepted, %0d refused, epoch %0d, %0d cycles", accepted_count,
              refused_count, epoch_m, cyc);

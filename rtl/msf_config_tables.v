@@ -1,0 +1,365 @@
+// Strip mask and offset tables
+
+`include "msf_defs.vh"
+
+module msf_config_tables #(
+    parameter NUM_LAYERS = 8,
+    parameter NUM_STRIPS = 512,
+    parameter NUM_PORTS = 4,
+    parameter NUM_SLOPES = 64,
+    parameter LAYER_W = $clog2(NUM_LAYERS),
+    parameter STRIP_W = $clog2(NUM_STRIPS),
+    parameter CENT_W = STRIP_W + 3,
+    parameter OFFSET_W = CENT_W + 1,
+    parameter MASK_WORD_INDEX_W = $clog2(2 * NUM_LAYERS * NUM_STRIPS / `MSF_MASK_WORD_W),
+    parameter OFFSET_INDEX_W = $clog2(2 * NUM_LAYERS * NUM_SLOPES),
+    parameter OFFSET_CODE_W = OFFSET_W + `MSF_ECC_OFFSET_W
+) (
+    input                                                  clk,
+    input                                                  rst,
+    input                                                  scrub_enable,
+    input                                                  copy_start,
+    input                                                  copy_from,
+    input      [                    MASK_WORD_INDEX_W-1:0] access_mask_word,
+    input      [                                      1:0] access_mask_lane,
+    input      [                       OFFSET_INDEX_W-1:0] access_offset_item,
+    input                                                  access_offset_high,
+    input      [                                      7:0] access_data,
+    input                                                  mask_wr_en,
+    input                                                  offset_wr_en,
+    output     [                                      7:0] access_mask_byte,
+    output     [                             OFFSET_W-1:0] access_offset_value,
+    input      [                            NUM_PORTS-1:0] mask_rd_bank,
+    input      [                    NUM_PORTS*LAYER_W-1:0] mask_rd_layer,
+    input      [                    NUM_PORTS*STRIP_W-1:0] mask_rd_strip,
+    output reg [                            NUM_PORTS-1:0] mask_rd_bit,
+    output reg [                            NUM_PORTS-1:0] mask_rd_err,
+    output     [2*NUM_LAYERS*NUM_SLOPES*OFFSET_CODE_W-1:0] offsets,
+    output                                                 mask_scrub_fixed,
+    output                                                 mask_scrub_double,
+    output                                                 offset_scrub_fixed,
+    output                                                 offset_scrub_double,
+    output                                                 mismatch
+);
+
+  localparam WORD_W = `MSF_MASK_WORD_W;
+  localparam MASK_CHECK_W = `MSF_ECC_MASK_W;
+  localparam OFFSET_CHECK_W = `MSF_ECC_OFFSET_W;
+  localparam MASK_CODE_W = WORD_W + MASK_CHECK_W;
+  localparam MASK_WORDS = 2 * NUM_LAYERS * NUM_STRIPS / WORD_W;
+  localparam MASK_HALF = MASK_WORDS / 2;
+  localparam OFFSET_ITEMS = 2 * NUM_LAYERS * NUM_SLOPES;
+  localparam OFFSET_HALF = OFFSET_ITEMS / 2;
+  localparam integer MASK_LAST_INDEX = MASK_WORDS - 1;
+  localparam integer OFFSET_LAST_INDEX = OFFSET_ITEMS - 1;
+  localparam [MASK_WORD_INDEX_W-1:0] MASK_LAST = MASK_LAST_INDEX[MASK_WORD_INDEX_W-1:0];
+  localparam [OFFSET_INDEX_W-1:0] OFFSET_LAST = OFFSET_LAST_INDEX[OFFSET_INDEX_W-1:0];
+  localparam MASK_SCRUB_W = 1 + MASK_WORD_INDEX_W;
+  localparam OFFSET_SCRUB_W = 1 + OFFSET_INDEX_W;
+
+  // Codeword arrays
+  reg [MASK_CODE_W-1:0] mask_mem[0:MASK_WORDS-1];
+  reg [OFFSET_CODE_W-1:0] offset_mem[0:OFFSET_ITEMS-1];
+
+  integer index;
+
+  // Decode the word addressed by the register bus
+  wire [WORD_W-1:0] access_mask_data;
+  wire [OFFSET_W-1:0] access_offset_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A register access returns the corrected data and counts nothing.
+  wire access_mask_single;
+  wire access_mask_double;
+  wire access_offset_single;
+  wire access_offset_double;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  msf_secded_dec #(
+      .DATA_W (WORD_W),
+      .CHECK_W(MASK_CHECK_W)
+  ) u_access_mask_dec (
+      .code(mask_mem[access_mask_word]),
+      .data(access_mask_data),
+      .single_err(access_mask_single),
+      .double_err(access_mask_double)
+  );
+
+  msf_secded_dec #(
+      .DATA_W (OFFSET_W),
+      .CHECK_W(OFFSET_CHECK_W)
+  ) u_access_offset_dec (
+      .code(offset_mem[access_offset_item]),
+      .data(access_offset_data),
+      .single_err(access_offset_single),
+      .double_err(access_offset_double)
+  );
+
+  assign access_mask_byte = access_mask_data[access_mask_lane*8+:8];
+  assign access_offset_value = access_offset_data;
+
+  // Merge the written byte and encode
+  reg [WORD_W-1:0] mask_merged;
+  wire [OFFSET_W-1:0] offset_merged = access_offset_high ?
+      {access_data[OFFSET_W-9:0], access_offset_data[7:0]} :
+      {access_offset_data[OFFSET_W-1:8], access_data};
+  wire [MASK_CODE_W-1:0] mask_wr_code;
+  wire [OFFSET_CODE_W-1:0] offset_wr_code;
+
+  always @(*) begin
+    mask_merged = access_mask_data;
+    mask_merged[access_mask_lane*8+:8] = access_data;
+  end
+
+  msf_secded_enc #(
+      .DATA_W (WORD_W),
+      .CHECK_W(MASK_CHECK_W)
+  ) u_mask_wr_enc (
+      .data(mask_merged),
+      .code(mask_wr_code)
+  );
+
+  msf_secded_enc #(
+      .DATA_W (OFFSET_W),
+      .CHECK_W(OFFSET_CHECK_W)
+  ) u_offset_wr_enc (
+      .data(offset_merged),
+      .code(offset_wr_code)
+  );
+
+  // Scrub pointers and pipelines
+  wire mask_write_now = copy_start || mask_wr_en;
+  wire offset_write_now = copy_start || offset_wr_en;
+
+  wire [MASK_WORD_INDEX_W-1:0] mask_scrub_ptr;
+  wire [MASK_SCRUB_W-1:0] mask_scrub_stage;
+  wire [OFFSET_INDEX_W-1:0] offset_scrub_ptr;
+  wire [OFFSET_SCRUB_W-1:0] offset_scrub_stage;
+  wire [3:0] vote_mismatch;
+
+  wire mask_scrub_valid = mask_scrub_stage[MASK_SCRUB_W-1];
+  wire [MASK_WORD_INDEX_W-1:0] mask_scrub_index = mask_scrub_stage[MASK_WORD_INDEX_W-1:0];
+  wire offset_scrub_valid = offset_scrub_stage[OFFSET_SCRUB_W-1];
+  wire [OFFSET_INDEX_W-1:0] offset_scrub_index = offset_scrub_stage[OFFSET_INDEX_W-1:0];
+
+  // A table write in the cycle of a read or a write-back would be lost, so
+  // the scrub reads only in cycles without one and drops a word whose
+  // write-back meets one, rewinding to that word.
+  wire mask_scrub_read = scrub_enable && !mask_write_now;
+  wire mask_scrub_cancel = mask_scrub_valid && mask_write_now;
+  wire offset_scrub_read = scrub_enable && !offset_write_now;
+  wire offset_scrub_cancel = offset_scrub_valid && offset_write_now;
+
+  wire [MASK_WORD_INDEX_W-1:0] mask_scrub_ptr_next = mask_scrub_cancel ? mask_scrub_index :
+      !mask_scrub_read ? mask_scrub_ptr :
+      (mask_scrub_ptr == MASK_LAST) ? {MASK_WORD_INDEX_W{1'b0}} :
+      mask_scrub_ptr + {{(MASK_WORD_INDEX_W - 1) {1'b0}}, 1'b1};
+  wire [OFFSET_INDEX_W-1:0] offset_scrub_ptr_next = offset_scrub_cancel ? offset_scrub_index :
+      !offset_scrub_read ? offset_scrub_ptr :
+      (offset_scrub_ptr == OFFSET_LAST) ? {OFFSET_INDEX_W{1'b0}} :
+      offset_scrub_ptr + {{(OFFSET_INDEX_W - 1) {1'b0}}, 1'b1};
+
+  msf_tmr_reg #(
+      .WIDTH(MASK_WORD_INDEX_W)
+  ) u_mask_scrub_ptr (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(mask_scrub_ptr_next),
+      .q(mask_scrub_ptr),
+      .mismatch(vote_mismatch[0])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(MASK_SCRUB_W)
+  ) u_mask_scrub_stage (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({mask_scrub_read, mask_scrub_ptr}),
+      .q(mask_scrub_stage),
+      .mismatch(vote_mismatch[1])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(OFFSET_INDEX_W)
+  ) u_offset_scrub_ptr (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(offset_scrub_ptr_next),
+      .q(offset_scrub_ptr),
+      .mismatch(vote_mismatch[2])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(OFFSET_SCRUB_W)
+  ) u_offset_scrub_stage (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({offset_scrub_read, offset_scrub_ptr}),
+      .q(offset_scrub_stage),
+      .mismatch(vote_mismatch[3])
+  );
+
+  assign mismatch = |vote_mismatch;
+
+  // Hold the word read by the scrub. It is a codeword, so it is not voted.
+  reg [  MASK_CODE_W-1:0] mask_scrub_code_reg;
+  reg [OFFSET_CODE_W-1:0] offset_scrub_code_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mask_scrub_code_reg   <= {MASK_CODE_W{1'b0}};
+      offset_scrub_code_reg <= {OFFSET_CODE_W{1'b0}};
+    end else begin
+      if (mask_scrub_read) begin
+        mask_scrub_code_reg <= mask_mem[mask_scrub_ptr];
+      end
+      if (offset_scrub_read) begin
+        offset_scrub_code_reg <= offset_mem[offset_scrub_ptr];
+      end
+    end
+  end
+
+  // Correct the scrubbed words
+  wire [WORD_W-1:0] mask_scrub_data;
+  wire mask_scrub_single;
+  wire mask_scrub_double_err;
+  wire [MASK_CODE_W-1:0] mask_scrub_code;
+  wire [OFFSET_W-1:0] offset_scrub_data;
+  wire offset_scrub_single;
+  wire offset_scrub_double_err;
+  wire [OFFSET_CODE_W-1:0] offset_scrub_code;
+
+  msf_secded_dec #(
+      .DATA_W (WORD_W),
+      .CHECK_W(MASK_CHECK_W)
+  ) u_mask_scrub_dec (
+      .code(mask_scrub_code_reg),
+      .data(mask_scrub_data),
+      .single_err(mask_scrub_single),
+      .double_err(mask_scrub_double_err)
+  );
+
+  msf_secded_enc #(
+      .DATA_W (WORD_W),
+      .CHECK_W(MASK_CHECK_W)
+  ) u_mask_scrub_enc (
+      .data(mask_scrub_data),
+      .code(mask_scrub_code)
+  );
+
+  msf_secded_dec #(
+      .DATA_W (OFFSET_W),
+      .CHECK_W(OFFSET_CHECK_W)
+  ) u_offset_scrub_dec (
+      .code(offset_scrub_code_reg),
+      .data(offset_scrub_data),
+      .single_err(offset_scrub_single),
+      .double_err(offset_scrub_double_err)
+  );
+
+  msf_secded_enc #(
+      .DATA_W (OFFSET_W),
+      .CHECK_W(OFFSET_CHECK_W)
+  ) u_offset_scrub_enc (
+      .data(offset_scrub_data),
+      .code(offset_scrub_code)
+  );
+
+  wire mask_scrub_done = mask_scrub_valid && !mask_write_now;
+  wire offset_scrub_done = offset_scrub_valid && !offset_write_now;
+
+  assign mask_scrub_fixed = mask_scrub_done && mask_scrub_single;
+  assign mask_scrub_double = mask_scrub_done && mask_scrub_double_err;
+  assign offset_scrub_fixed = offset_scrub_done && offset_scrub_single;
+  assign offset_scrub_double = offset_scrub_done && offset_scrub_double_err;
+
+  // Write the strip masks
+  always @(posedge clk) begin
+    if (rst) begin
+      for (index = 0; index < MASK_WORDS; index = index + 1) begin
+        mask_mem[index] <= {MASK_CODE_W{1'b0}};
+      end
+    end else if (copy_start) begin
+      for (index = 0; index < MASK_HALF; index = index + 1) begin
+        if (copy_from) begin
+          mask_mem[index] <= mask_mem[index+MASK_HALF];
+        end else begin
+          mask_mem[index+MASK_HALF] <= mask_mem[index];
+        end
+      end
+    end else if (mask_wr_en) begin
+      mask_mem[access_mask_word] <= mask_wr_code;
+    end else if (mask_scrub_fixed) begin
+      mask_mem[mask_scrub_index] <= mask_scrub_code;
+    end
+  end
+
+  // Write the offsets
+  always @(posedge clk) begin
+    if (rst) begin
+      for (index = 0; index < OFFSET_ITEMS; index = index + 1) begin
+        offset_mem[index] <= {OFFSET_CODE_W{1'b0}};
+      end
+    end else if (copy_start) begin
+      for (index = 0; index < OFFSET_HALF; index = index + 1) begin
+        if (copy_from) begin
+          offset_mem[index] <= offset_mem[index+OFFSET_HALF];
+        end else begin
+          offset_mem[index+OFFSET_HALF] <= offset_mem[index];
+        end
+      end
+    end else if (offset_wr_en) begin
+      offset_mem[access_offset_item] <= offset_wr_code;
+    end else if (offset_scrub_fixed) begin
+      offset_mem[offset_scrub_index] <= offset_scrub_code;
+    end
+  end
+
+  // Read one corrected mask bit per port
+  genvar port;
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_mask_port
+      wire [LAYER_W-1:0] layer = mask_rd_layer[port*LAYER_W+:LAYER_W];
+      wire [STRIP_W-1:0] strip = mask_rd_strip[port*STRIP_W+:STRIP_W];
+      wire [MASK_WORD_INDEX_W-1:0] word = {mask_rd_bank[port], layer, strip[STRIP_W-1:5]};
+      wire [WORD_W-1:0] word_data;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // Datapath reads correct single errors without reporting them.
+      wire word_single;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire word_double;
+
+      msf_secded_dec #(
+          .DATA_W (WORD_W),
+          .CHECK_W(MASK_CHECK_W)
+      ) u_mask_rd_dec (
+          .code(mask_mem[word]),
+          .data(word_data),
+          .single_err(word_single),
+          .double_err(word_double)
+      );
+
+      always @(posedge clk) begin
+        if (rst) begin
+          mask_rd_bit[port] <= 1'b0;
+          mask_rd_err[port] <= 1'b0;
+        end else begin
+          mask_rd_bit[port] <= word_data[strip[4:0]];
+          mask_rd_err[port] <= word_double;
+        end
+      end
+    end
+  endgenerate
+
+  // Flatten the offset codewords
+  genvar item;
+  generate
+    for (item = 0; item < OFFSET_ITEMS; item = item + 1) begin : g_offset
+      assign offsets[item*OFFSET_CODE_W+:OFFSET_CODE_W] = offset_mem[item];
+    end
+  endgenerate
+
+endmodule
