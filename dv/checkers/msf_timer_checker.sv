@@ -8,6 +8,7 @@ module msf_timer_checker (
     input [                      `MSF_BCID_W-1:0] orbit_length,
     input [                      `MSF_BCID_W-1:0] bcr_value,
     input                                         bcr_load,
+    input                                         resync_load,
     input [                     `MSF_PHASE_W-1:0] phase,
     input                                         xing_start,
     input [                       `MSF_SEQ_W-1:0] seq,
@@ -20,8 +21,30 @@ module msf_timer_checker (
 
   localparam ENTRY_W = `MSF_HIST_ENTRY_W;
   localparam HIST_W = `MSF_HIST_DEPTH * ENTRY_W;
+  localparam DEPTH = `MSF_HIST_DEPTH;
 
   logic after_reset;
+  logic [DEPTH-1:0] live_bits;
+  logic [HIST_W-1:0] live_mask;
+  int live_count;
+
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      live_bits[entry] = history[entry*ENTRY_W+ENTRY_W-1];
+      live_mask[entry*ENTRY_W+:ENTRY_W] = {1'b1, {(ENTRY_W - 1) {1'b0}}};
+    end
+  end
+
+  // Count the live crossings since initialization or the last resync, up to the history depth
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      live_count <= 0;
+    end else if (phase == `MSF_LAST_PHASE) begin
+      if (resync_load && !init_busy) live_count <= 1;
+      else if (init_busy && seq == `MSF_INIT_XINGS - 1) live_count <= 1;
+      else if (!init_busy && live_count < DEPTH) live_count <= live_count + 1;
+    end
+  end
 
   // Mark the first cycle after reset
   always_ff @(posedge clk) begin
@@ -99,8 +122,14 @@ module msf_timer_checker (
 
   a_history_shift :
   assert property (@(posedge clk) disable iff (rst)
-    phase == `MSF_LAST_PHASE |=> history[HIST_W-1:ENTRY_W] == $past(
-      history[HIST_W-ENTRY_W-1:0]
+    phase == `MSF_LAST_PHASE |=> (history[HIST_W-1:ENTRY_W] & ~live_mask[HIST_W-1:ENTRY_W]) == $past(
+      history[HIST_W-ENTRY_W-1:0] & ~live_mask[HIST_W-ENTRY_W-1:0]
+  ));
+
+  a_history_live_shift :
+  assert property (@(posedge clk) disable iff (rst)
+    phase == `MSF_LAST_PHASE && !(resync_load && !init_busy) |=> live_bits[DEPTH-1:1] == $past(
+      live_bits[DEPTH-2:0]
   ));
 
   // Initialization ends once, at crossing 64
@@ -108,6 +137,22 @@ module msf_timer_checker (
   assert property (@(posedge clk) disable iff (rst) $fell(
       init_busy
   ) |-> seq == `MSF_INIT_XINGS && phase == 0);
+
+  // Live bits form a prefix as long as the crossings since the first live one
+  a_live_prefix :
+  assert property (@(posedge clk) disable iff (rst) live_bits == DEPTH'((1 << live_count) - 1));
+
+  // A resync starts the live crossings again
+  a_resync_first_live :
+  assert property (@(posedge clk) disable iff (rst)
+    phase == `MSF_LAST_PHASE && resync_load && !init_busy |=> first_live == seq &&
+        live_bits == DEPTH'(1));
+
+  a_first_live_moves :
+  assert property (@(posedge clk) disable iff (rst)
+    !(phase == `MSF_LAST_PHASE && resync_load && !init_busy) |=> $stable(
+      first_live
+  ));
 
   a_init_once :
   assert property (@(posedge clk) disable iff (rst) !init_busy |=> !init_busy);
@@ -120,6 +165,7 @@ bind msf_timer msf_timer_checker u_timer_checker (
     .orbit_length(orbit_length),
     .bcr_value(bcr_value),
     .bcr_load(bcr_load),
+    .resync_load(resync_load),
     .phase(phase),
     .xing_start(xing_start),
     .seq(seq),

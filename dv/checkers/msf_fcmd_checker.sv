@@ -1,0 +1,120 @@
+// Fast-command decoder checker
+
+`include "msf_defs.vh"
+
+module msf_fcmd_checker (
+    input                    clk,
+    input                    rst,
+    input [`MSF_PHASE_W-1:0] phase,
+    input                    xing_start,
+    input [  `MSF_SEQ_W-1:0] seq,
+    input                    init_busy,
+    input                    s_fcmd_valid,
+    input                    bcr_load,
+    input                    apply_receive,
+    input                    apply_load,
+    input                    fcmd_resync_load,
+    input                    cal_act,
+    input                    orbit_check,
+    input                    cal_pulse,
+    input                    cal_valid,
+    input [  `MSF_SEQ_W-1:0] cal_seq,
+    input                    corrected_valid,
+    input [             1:0] dropped_count,
+    input                    orbit_valid,
+    input                    orbit_error_valid
+);
+
+  logic [3:0] actions;
+  logic apply_current;
+  logic apply_previous;
+  int transfers;
+
+  assign actions = {bcr_load, apply_load, fcmd_resync_load, cal_act};
+
+  // Applies by the crossing of their transfer, which ended one cycle before the receipt
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      apply_current  <= 1'b0;
+      apply_previous <= 1'b0;
+    end else if (xing_start) begin
+      apply_previous <= apply_current || apply_receive;
+      apply_current  <= 1'b0;
+    end else if (apply_receive) begin
+      apply_current <= 1'b1;
+    end
+  end
+
+  // Transfers of the current crossing before this cycle
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      transfers <= 0;
+    end else if (xing_start) begin
+      transfers <= (s_fcmd_valid && !init_busy) ? 1 : 0;
+    end else if (s_fcmd_valid && !init_busy) begin
+      transfers <= transfers + 1;
+    end
+  end
+
+  // Actions come in phase 8, one at a time
+  a_action_phase :
+  assert property (@(posedge clk) disable iff (rst) |actions |-> phase == `MSF_LAST_PHASE);
+
+  a_one_action :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(actions));
+
+  a_orbit_alone :
+  assert property (@(posedge clk) disable iff (rst) orbit_check |-> phase == 0 && $past(
+      actions
+  ) == 0);
+
+  // Nothing acts, counts or pulses during initialization
+  a_quiet_in_init :
+  assert property (@(posedge clk) disable iff (rst)
+    init_busy |-> !(|actions) && !orbit_check && !apply_receive && !cal_pulse &&
+        !corrected_valid && dropped_count == 0 && !orbit_valid && !orbit_error_valid);
+
+  // An apply switches in phase 8 of the crossing after its transfer
+  a_apply_load_timing :
+  assert property (@(posedge clk) disable iff (rst)
+    phase == `MSF_LAST_PHASE |-> apply_load == apply_previous);
+
+  // Every transfer after the first in a crossing is counted as dropped
+  a_drop_second :
+  assert property (@(posedge clk) disable iff (rst)
+    s_fcmd_valid && !init_busy && !xing_start && transfers >= 1 |=> dropped_count >= 1);
+
+  // The pulse is in phase 0 and names its own crossing
+  a_cal_phase :
+  assert property (@(posedge clk) disable iff (rst) cal_valid |-> phase == 0 && cal_seq == seq);
+
+  a_cal_pin :
+  assert property (@(posedge clk) disable iff (rst) cal_pulse == cal_valid);
+
+  a_orbit_error :
+  assert property (@(posedge clk) disable iff (rst) orbit_error_valid |-> orbit_valid);
+
+endmodule
+
+bind msf_fcmd msf_fcmd_checker u_fcmd_checker (
+    .clk(clk),
+    .rst(rst),
+    .phase(phase),
+    .xing_start(xing_start),
+    .seq(seq),
+    .init_busy(init_busy),
+    .s_fcmd_valid(s_fcmd_valid),
+    .bcr_load(bcr_load),
+    .apply_receive(apply_receive),
+    .apply_load(apply_load),
+    .fcmd_resync_load(fcmd_resync_load),
+    .cal_act(action_reg[ACT_CAL]),
+    .orbit_check(orbit_check_reg),
+    .cal_pulse(cal_pulse),
+    .cal_valid(cal_valid),
+    .cal_seq(cal_seq),
+    .corrected_valid(corrected_valid),
+    .dropped_count(dropped_count),
+    .orbit_valid(orbit_valid),
+    .orbit_error_valid(orbit_error_valid)
+);
