@@ -4,10 +4,10 @@ module msf_sync #(
     parameter WIDTH = 1,
     parameter RESET_VALUE = 1'b1
 ) (
-    input                  clk,
-    input                  rst,
-    input  [WIDTH-1:0]     async_in,
-    output [WIDTH-1:0]     sync_out
+    input              clk,
+    input              rst,
+    input  [WIDTH-1:0] async_in,
+    output [WIDTH-1:0] sync_out
 );
 
   reg [WIDTH-1:0] meta_reg;
