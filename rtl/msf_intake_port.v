@@ -14,6 +14,7 @@ module msf_intake_port #(
 ) (
     input                                          clk,
     input                                          rst,
+    input                                          resync_load,
     input                                          s_hit_valid,
     output                                         s_hit_ready,
     input                                          s_hit_layer,
@@ -32,12 +33,16 @@ module msf_intake_port #(
     output [                          LAYER_W-1:0] mask_rd_layer,
     output [                          STRIP_W-1:0] mask_rd_strip,
     input                                          mask_rd_bit,
+    input                                          mask_rd_err,
     output                                         head_valid,
     output [                          ENTRY_W-1:0] head_entry,
     input                                          head_pop,
     output                                         late_valid,
     output [                       `MSF_SEQ_W-1:0] late_seq,
-    output                                         oow_valid
+    output                                         oow_valid,
+    output                                         table_err_valid,
+    output [                       `MSF_SEQ_W-1:0] table_err_seq,
+    output                                         vote_mismatch
 );
 
   localparam SEQ_W = `MSF_SEQ_W;
@@ -67,12 +72,13 @@ module msf_intake_port #(
   localparam [ESTIMATE_W-1:0] READY_LIMIT = FIFO_DEPTH - 1 - MARKER_RESERVE;
 
   // Transfer stage
-  reg                                   ready_reg;
+  wire                                  ready_reg;
   reg                                   ready_next;
   wire                                  transfer;
 
   // Capture stage
   reg                                   capture_valid_reg;
+  reg                                   capture_discard_reg;
   reg                                   capture_close_reg;
   reg                                   capture_layer_reg;
   reg     [                STRIP_W-1:0] capture_strip_reg;
@@ -109,6 +115,8 @@ module msf_intake_port #(
   reg                                   late_valid_reg;
   reg     [                  SEQ_W-1:0] late_seq_reg;
   reg                                   oow_valid_reg;
+  reg                                   table_err_valid_reg;
+  reg     [                  SEQ_W-1:0] table_err_seq_reg;
 
   // Cluster stage
   reg                                   build_valid_reg;
@@ -140,6 +148,12 @@ module msf_intake_port #(
   wire                                  live_next;
   wire    [             ESTIMATE_W-1:0] fill_estimate;
 
+  // Voting
+  wire    [            PORT_LAYERS-1:0] open_mismatch;
+  wire                                  queue_mismatch;
+  wire                                  ready_mismatch;
+  reg                                   vote_mismatch_reg;
+
   function [ENTRY_W-1:0] make_entry;
     input marker;
     input [SEQ_W-1:0] entry_seq;
@@ -157,11 +171,13 @@ module msf_intake_port #(
   // Capture the hit with the history of its transfer cycle
   always @(posedge clk) begin
     if (rst) begin
-      capture_valid_reg <= 1'b0;
-      capture_close_reg <= 1'b0;
+      capture_valid_reg   <= 1'b0;
+      capture_discard_reg <= 1'b0;
+      capture_close_reg   <= 1'b0;
     end else begin
-      capture_valid_reg <= transfer;
-      capture_close_reg <= xing_start && !init_busy;
+      capture_valid_reg   <= transfer;
+      capture_discard_reg <= resync_load;
+      capture_close_reg   <= xing_start && !init_busy;
     end
   end
 
@@ -223,6 +239,14 @@ module msf_intake_port #(
       late_valid_reg     <= capture_valid_reg && late;
       late_seq_reg       <= candidate_seq[LATE_INDEX*SEQ_W+:SEQ_W];
       oow_valid_reg      <= capture_valid_reg && !accept && !late;
+
+      // Hits transferred before the resync are still classified and counted,
+      // but an accepted one is removed.
+      if (resync_load || capture_discard_reg) begin
+        request_valid_reg  <= 1'b0;
+        request_close_reg  <= 1'b0;
+        request_marker_reg <= 1'b0;
+      end
     end
   end
 
@@ -246,9 +270,9 @@ module msf_intake_port #(
       build_close_reg  <= 1'b0;
       build_marker_reg <= 1'b0;
     end else begin
-      build_valid_reg  <= request_valid_reg;
-      build_close_reg  <= request_close_reg;
-      build_marker_reg <= request_marker_reg;
+      build_valid_reg  <= request_valid_reg && !resync_load;
+      build_close_reg  <= request_close_reg && !resync_load;
+      build_marker_reg <= request_marker_reg && !resync_load;
     end
   end
 
@@ -268,13 +292,17 @@ module msf_intake_port #(
     for (layer = 0; layer < PORT_LAYERS; layer = layer + 1) begin : gen_layer
       localparam [0:0] LAYER_BIT = layer;
 
-      reg                open_valid_reg;
-      reg  [  SEQ_W-1:0] open_seq_reg;
-      reg                open_bank_reg;
-      reg  [STRIP_W-1:0] open_first_reg;
-      reg  [STRIP_W-1:0] open_last_reg;
-      reg  [ CFG4_W-1:0] open_width_reg;
-      reg                open_room_reg;
+      localparam OPEN_W = 3 + SEQ_W + 2 * STRIP_W + CFG4_W;
+
+      wire               open_valid_reg;
+      wire [  SEQ_W-1:0] open_seq_reg;
+      wire               open_bank_reg;
+      wire [STRIP_W-1:0] open_first_reg;
+      wire [STRIP_W-1:0] open_last_reg;
+      wire [ CFG4_W-1:0] open_width_reg;
+      wire               open_room_reg;
+      wire [ OPEN_W-1:0] open_state;
+      wire [ OPEN_W-1:0] open_next;
       wire [ CFG4_W-1:0] width_setting;
       wire [ CFG4_W-1:0] width_limit;
       wire               hit_here;
@@ -323,22 +351,30 @@ module msf_intake_port #(
       assign width_limit = (width_setting == {CFG4_W{1'b0}}) ? {{(CFG4_W - 1) {1'b0}}, 1'b1} :
           width_setting;
 
-      always @(posedge clk) begin
-        if (rst) begin
-          open_valid_reg <= 1'b0;
-        end else begin
-          open_valid_reg <= after_valid;
-        end
-      end
+      // Hold the open cluster in a voted register, emptied by a resync
+      assign open_next = resync_load ? {OPEN_W{1'b0}} : {
+        after_valid,
+        after_seq,
+        after_bank,
+        after_first,
+        after_last,
+        after_width,
+        after_width < width_limit
+      };
 
-      always @(posedge clk) begin
-        open_seq_reg   <= after_seq;
-        open_bank_reg  <= after_bank;
-        open_first_reg <= after_first;
-        open_last_reg  <= after_last;
-        open_width_reg <= after_width;
-        open_room_reg  <= (after_width < width_limit);
-      end
+      msf_tmr_reg #(
+          .WIDTH(OPEN_W)
+      ) u_open (
+          .clk     (clk),
+          .rst     (rst),
+          .en      (1'b1),
+          .d       (open_next),
+          .q       (open_state),
+          .mismatch(open_mismatch[layer])
+      );
+
+      assign {open_valid_reg, open_seq_reg, open_bank_reg, open_first_reg, open_last_reg,
+              open_width_reg, open_room_reg} = open_state;
 
       assign open_valid[layer] = open_valid_reg;
     end
@@ -374,14 +410,16 @@ module msf_intake_port #(
       .WRITES (QUEUE_WRITES),
       .COUNT_W(WRITE_COUNT_W)
   ) u_queue (
-      .clk     (clk),
-      .rst     (rst),
-      .wr_count(slot_count[WRITE_COUNT_W-1:0]),
-      .wr_data (slot_entry),
-      .rd_valid(head_valid),
-      .rd_data (head_entry),
-      .rd_pop  (head_pop),
-      .level   (queue_level)
+      .clk          (clk),
+      .rst          (rst),
+      .flush        (resync_load),
+      .wr_count     (slot_count[WRITE_COUNT_W-1:0]),
+      .wr_data      (slot_entry),
+      .rd_valid     (head_valid),
+      .rd_data      (head_entry),
+      .rd_pop       (head_pop),
+      .level        (queue_level),
+      .vote_mismatch(queue_mismatch)
   );
 
   // Raise ready when every hit in flight and two markers still fit
@@ -390,15 +428,32 @@ module msf_intake_port #(
       open_valid[0] + open_valid[1] + capture_valid_reg + request_valid_reg +
       build_valid_reg + transfer + marker_write;
 
+  // A resync empties every stage, so the port is ready from phase 0 of R
   always @* begin
-    ready_next = live_next && (fill_estimate <= READY_LIMIT);
+    ready_next = live_next && (resync_load || (fill_estimate <= READY_LIMIT));
   end
 
+  msf_tmr_reg #(
+      .WIDTH(1)
+  ) u_ready (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (1'b1),
+      .d       (ready_next),
+      .q       (ready_reg),
+      .mismatch(ready_mismatch)
+  );
+
+  // Report mask words with a double error, with the crossing of the hit
   always @(posedge clk) begin
     if (rst) begin
-      ready_reg <= 1'b0;
+      table_err_valid_reg <= 1'b0;
+      table_err_seq_reg   <= {SEQ_W{1'b0}};
+      vote_mismatch_reg   <= 1'b0;
     end else begin
-      ready_reg <= ready_next;
+      table_err_valid_reg <= build_valid_reg && mask_rd_err && !resync_load;
+      table_err_seq_reg   <= build_seq_reg;
+      vote_mismatch_reg   <= (|open_mismatch) || queue_mismatch || ready_mismatch;
     end
   end
 
@@ -408,5 +463,8 @@ module msf_intake_port #(
   assign late_valid  = late_valid_reg;
   assign late_seq    = late_seq_reg;
   assign oow_valid   = oow_valid_reg;
+  assign table_err_valid = table_err_valid_reg;
+  assign table_err_seq = table_err_seq_reg;
+  assign vote_mismatch = vote_mismatch_reg;
 
 endmodule

@@ -14,6 +14,7 @@ module msf_merge #(
 ) (
     input                          clk,
     input                          rst,
+    input                          resync_load,
     input  [        NUM_PORTS-1:0] head_valid,
     input  [NUM_PORTS*ENTRY_W-1:0] head_entry,
     output [        NUM_PORTS-1:0] head_pop,
@@ -33,13 +34,15 @@ module msf_merge #(
     output                         queue_drop_valid,
     output [       `MSF_SEQ_W-1:0] queue_drop_seq,
     output                         forced_close_valid,
-    output                         parity_drop_valid
+    output                         parity_drop_valid,
+    output                         vote_mismatch
 );
 
   localparam SEQ_W = `MSF_SEQ_W;
   localparam DEADLINE_XINGS = `MSF_CYC_DEADLINE / `MSF_XING_CYCLES;
   localparam EARLY_XINGS = DEADLINE_XINGS - 1;
   localparam BANK_SPAN = `MSF_ACC_BANKS;
+  localparam [SEQ_W-1:0] INIT_CLOSED = `MSF_INIT_XINGS - 1;
 
   // Entry fields
   localparam LAYER_BIT = CENT_W;
@@ -49,16 +52,18 @@ module msf_merge #(
   localparam PARITY_BIT = CENT_W + 11;
 
   // Close state
-  reg     [          SEQ_W-1:0] closed_through_reg;
+  wire    [          SEQ_W-1:0] closed_through_reg;
   reg     [          SEQ_W-1:0] closed_through_next;
-  reg     [      NUM_PORTS-1:0] pend_valid_reg;
+  wire    [      NUM_PORTS-1:0] pend_valid_reg;
   reg     [      NUM_PORTS-1:0] pend_valid_next;
-  reg     [NUM_PORTS*SEQ_W-1:0] pend_seq_reg;
+  wire    [NUM_PORTS*SEQ_W-1:0] pend_seq_reg;
   reg     [NUM_PORTS*SEQ_W-1:0] pend_seq_next;
-  reg     [         PORT_W-1:0] round_robin_reg;
+  wire    [         PORT_W-1:0] round_robin_reg;
   reg     [         PORT_W-1:0] round_robin_next;
-  reg     [         PORT_W-1:0] drop_robin_reg;
+  wire    [         PORT_W-1:0] drop_robin_reg;
   reg     [         PORT_W-1:0] drop_robin_next;
+  wire    [                2:0] mismatch;
+  reg                           vote_mismatch_reg;
   wire    [          SEQ_W-1:0] deadline_seq;
   wire    [          SEQ_W-1:0] deadline_distance;
   wire                          deadline;
@@ -234,9 +239,12 @@ module msf_merge #(
   assign close_seq  = deadline ? deadline_seq : normal_seq;
   assign forced_now = deadline && !(normal_close && (deadline_seq == normal_seq));
 
+  // A resync in phase 8 of R - 1 closes everything before R
   always @* begin
     if (init_busy) begin
       closed_through_next = first_live - 1'b1;
+    end else if (resync_load) begin
+      closed_through_next = seq;
     end else if (close_now) begin
       closed_through_next = close_seq;
     end else begin
@@ -244,7 +252,7 @@ module msf_merge #(
     end
   end
 
-  // Hold at most one marker per pend_scan
+  // Hold at most one marker per port
   always @* begin
     pend_valid_next = pend_valid_reg;
     pend_seq_next   = pend_seq_reg;
@@ -257,6 +265,9 @@ module msf_merge #(
         pend_valid_next[pend_scan] = 1'b0;
       end
     end
+    if (resync_load) begin
+      pend_valid_next = {NUM_PORTS{1'b0}};
+    end
   end
 
   // Rotate after a grant or a drop
@@ -265,21 +276,40 @@ module msf_merge #(
     drop_robin_next  = drop_found ? drop_port + 1'b1 : drop_robin_reg;
   end
 
-  always @(posedge clk) begin
-    if (rst) begin
-      closed_through_reg <= `MSF_INIT_XINGS - 1;
-      pend_valid_reg     <= {NUM_PORTS{1'b0}};
-      pend_seq_reg       <= {(NUM_PORTS * SEQ_W) {1'b0}};
-      round_robin_reg    <= {PORT_W{1'b0}};
-      drop_robin_reg     <= {PORT_W{1'b0}};
-    end else begin
-      closed_through_reg <= closed_through_next;
-      pend_valid_reg     <= pend_valid_next;
-      pend_seq_reg       <= pend_seq_next;
-      round_robin_reg    <= round_robin_next;
-      drop_robin_reg     <= drop_robin_next;
-    end
-  end
+  // Voted close state
+  msf_tmr_reg #(
+      .WIDTH(SEQ_W),
+      .RESET_VALUE(INIT_CLOSED)
+  ) u_closed_through (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(closed_through_next),
+      .q(closed_through_reg),
+      .mismatch(mismatch[0])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(NUM_PORTS * (SEQ_W + 1))
+  ) u_pend (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({pend_valid_next, pend_seq_next}),
+      .q({pend_valid_reg, pend_seq_reg}),
+      .mismatch(mismatch[1])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(2 * PORT_W)
+  ) u_robin (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({round_robin_next, drop_robin_next}),
+      .q({round_robin_reg, drop_robin_reg}),
+      .mismatch(mismatch[2])
+  );
 
   // Register the outputs
   always @(posedge clk) begin
@@ -296,11 +326,11 @@ module msf_merge #(
       forced_close_valid_reg <= 1'b0;
       parity_drop_valid_reg  <= 1'b0;
     end else begin
-      clu_valid_reg          <= grant_found;
-      close_valid_reg        <= close_now;
-      queue_drop_valid_reg   <= drop_found;
-      forced_close_valid_reg <= forced_now;
-      parity_drop_valid_reg  <= parity_found;
+      clu_valid_reg          <= grant_found && !resync_load;
+      close_valid_reg        <= close_now && !resync_load;
+      queue_drop_valid_reg   <= drop_found && !resync_load;
+      forced_close_valid_reg <= forced_now && !resync_load;
+      parity_drop_valid_reg  <= parity_found && !resync_load;
       if (grant_found) begin
         clu_seq_reg      <= grant_entry[SEQ_LSB+:SEQ_W];
         clu_bank_reg     <= grant_entry[BANK_BIT];
@@ -316,6 +346,14 @@ module msf_merge #(
     end
   end
 
+  always @(posedge clk) begin
+    if (rst) begin
+      vote_mismatch_reg <= 1'b0;
+    end else begin
+      vote_mismatch_reg <= |mismatch;
+    end
+  end
+
   assign m_clu_valid        = clu_valid_reg;
   assign m_clu_seq          = clu_seq_reg;
   assign m_clu_bank         = clu_bank_reg;
@@ -328,5 +366,6 @@ module msf_merge #(
   assign queue_drop_seq     = queue_drop_seq_reg;
   assign forced_close_valid = forced_close_valid_reg;
   assign parity_drop_valid  = parity_drop_valid_reg;
+  assign vote_mismatch      = vote_mismatch_reg;
 
 endmodule

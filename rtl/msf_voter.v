@@ -11,11 +11,14 @@ module msf_voter #(
     parameter STRIP_W = $clog2(NUM_STRIPS),
     parameter CENT_W = STRIP_W + 3,
     parameter BIN_W = $clog2(NUM_BINS),
-    parameter OFFSET_W = CENT_W + 1
+    parameter OFFSET_W = CENT_W + 1,
+    parameter OFFSET_CODE_W = OFFSET_W + `MSF_ECC_OFFSET_W
 ) (
     input clk,
     input rst,
     input init_busy,
+    input resync_load,
+    input [`MSF_SEQ_W-1:0] seq,
     input [`MSF_SEQ_W-1:0] first_live,
     input s_clu_valid,
     input [`MSF_SEQ_W-1:0] s_clu_seq,
@@ -25,7 +28,7 @@ module msf_voter #(
     input s_close_valid,
     input [`MSF_SEQ_W-1:0] s_close_seq,
     output vote_stall,
-    input [2*NUM_LAYERS*NUM_SLOPES*OFFSET_W-1:0] offsets,
+    input [2*NUM_LAYERS*NUM_SLOPES*OFFSET_CODE_W-1:0] offsets,
     input [2*`MSF_CFG4_W-1:0] threshold,
     output [NUM_SLOPES-1:0] m_offer_valid,
     output [`MSF_SEQ_W-1:0] m_offer_seq,
@@ -35,7 +38,10 @@ module msf_voter #(
     output m_close_valid,
     output [`MSF_SEQ_W-1:0] m_close_seq,
     output pipe_parity_valid,
-    output cell_parity_valid
+    output cell_parity_valid,
+    output table_err_valid,
+    output [`MSF_SEQ_W-1:0] table_err_seq,
+    output vote_mismatch
 );
 
   localparam SEQ_W = `MSF_SEQ_W;
@@ -44,7 +50,7 @@ module msf_voter #(
   localparam NUM_BANKS = `MSF_ACC_BANKS;
   localparam THRESHOLD_W = `MSF_CFG4_W;
   localparam COUNT_W = `MSF_VOTE_COUNT_W;
-  localparam LANE_OFFSETS_W = 2 * NUM_LAYERS * OFFSET_W;
+  localparam LANE_OFFSETS_W = 2 * NUM_LAYERS * OFFSET_CODE_W;
 
   // Sweep credit, one every four cycles up to the hard limit
   localparam CREDIT_W = 7;
@@ -54,29 +60,42 @@ module msf_voter #(
   localparam [BIN_W-1:0] LAST_BIN = LAST_BIN_INDEX[BIN_W-1:0];
   localparam [SEQ_W-1:0] INIT_CLOSED = `MSF_INIT_XINGS - 1;
 
-  // Choose the operation of this cycle
+  // Voted control state
+  wire [BIN_W-1:0] visit_addr_reg;
+  wire [TICK_W-1:0] tick_reg;
+  wire [CREDIT_W-1:0] credit_reg;
+  wire vote_stall_reg;
+  wire [SEQ_W-1:0] closed_through_reg;
+  wire [4:0] mismatch;
+  reg vote_mismatch_reg;
+
+  // Choose the operation of this cycle. A vote arriving with a resync
+  // belongs to a discarded crossing and is dropped. The sweep waits in the
+  // cycle that raises the stall, so the held-back cycle finds the credit at
+  // its limit and no vote cycle is given up below it.
   wire op_init = init_busy;
-  wire op_vote = !init_busy && s_clu_valid;
-  reg [CREDIT_W-1:0] credit_reg;
-  wire op_sweep = !init_busy && !s_clu_valid && (credit_reg != {CREDIT_W{1'b0}});
+  wire op_vote = !init_busy && !resync_load && s_clu_valid;
+  wire op_sweep = !init_busy && !s_clu_valid && !vote_stall_reg && (credit_reg != {CREDIT_W{1'b0}});
 
   // Step the sweep and initialization address
-  reg [BIN_W-1:0] visit_addr_reg;
   wire [BIN_W-1:0] visit_addr_next = !(op_init || op_sweep) ? visit_addr_reg :
       ((visit_addr_reg == LAST_BIN) ? {BIN_W{1'b0}} : visit_addr_reg + {{(BIN_W - 1) {1'b0}}, 1'b1});
 
-  always @(posedge clk) begin
-    if (rst) begin
-      visit_addr_reg <= {BIN_W{1'b0}};
-    end else begin
-      visit_addr_reg <= visit_addr_next;
-    end
-  end
+  msf_tmr_reg #(
+      .WIDTH(BIN_W)
+  ) u_visit_addr (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(visit_addr_next),
+      .q(visit_addr_reg),
+      .mismatch(mismatch[0])
+  );
 
   // Earn and spend sweep credit
-  reg [TICK_W-1:0] tick_reg;
-  reg vote_stall_reg;
   wire tick_earn = (tick_reg == {TICK_W{1'b1}});
+  wire [TICK_W-1:0] tick_next = init_busy ? {TICK_W{1'b0}} :
+      tick_reg + {{(TICK_W - 1) {1'b0}}, 1'b1};
   wire [CREDIT_W:0] credit_sum = {1'b0, credit_reg} + {{CREDIT_W{1'b0}}, tick_earn} -
       {{CREDIT_W{1'b0}}, op_sweep};
   wire [CREDIT_W-1:0] credit_next = init_busy ? {CREDIT_W{1'b0}} :
@@ -85,28 +104,61 @@ module msf_voter #(
   // Stall once per credit at the limit, because the stalled cycle spends it
   wire vote_stall_next = !init_busy && (credit_next == CREDIT_MAX) && !vote_stall_reg;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      tick_reg <= {TICK_W{1'b0}};
-      credit_reg <= {CREDIT_W{1'b0}};
-      vote_stall_reg <= 1'b0;
-    end else begin
-      tick_reg <= init_busy ? {TICK_W{1'b0}} : tick_reg + {{(TICK_W - 1) {1'b0}}, 1'b1};
-      credit_reg <= credit_next;
-      vote_stall_reg <= vote_stall_next;
-    end
-  end
+  msf_tmr_reg #(
+      .WIDTH(TICK_W)
+  ) u_tick (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(tick_next),
+      .q(tick_reg),
+      .mismatch(mismatch[1])
+  );
 
-  // Follow the close stream
-  reg [SEQ_W-1:0] closed_through_reg;
+  msf_tmr_reg #(
+      .WIDTH(CREDIT_W)
+  ) u_credit (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(credit_next),
+      .q(credit_reg),
+      .mismatch(mismatch[2])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(1)
+  ) u_vote_stall (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(vote_stall_next),
+      .q(vote_stall_reg),
+      .mismatch(mismatch[3])
+  );
+
+  // Follow the close stream. A resync in phase 8 of R - 1 closes every
+  // crossing before R, so the sweep clears their cells.
   wire [SEQ_W-1:0] closed_through_next = init_busy ? first_live - {{(SEQ_W - 1) {1'b0}}, 1'b1} :
-      (s_close_valid ? s_close_seq : closed_through_reg);
+      (resync_load ? seq : (s_close_valid ? s_close_seq : closed_through_reg));
+
+  msf_tmr_reg #(
+      .WIDTH(SEQ_W),
+      .RESET_VALUE(INIT_CLOSED)
+  ) u_closed_through (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(closed_through_next),
+      .q(closed_through_reg),
+      .mismatch(mismatch[4])
+  );
 
   always @(posedge clk) begin
     if (rst) begin
-      closed_through_reg <= INIT_CLOSED;
+      vote_mismatch_reg <= 1'b0;
     end else begin
-      closed_through_reg <= closed_through_next;
+      vote_mismatch_reg <= |mismatch;
     end
   end
 
@@ -172,8 +224,8 @@ module msf_voter #(
       pipe_parity_valid_reg <= 1'b0;
       cell_parity_valid_reg <= 1'b0;
     end else begin
-      close_valid_reg <= {close_valid_reg[1:0], s_close_valid};
-      m_close_valid_reg <= close_valid_reg[2];
+      close_valid_reg <= resync_load ? 3'b000 : {close_valid_reg[1:0], s_close_valid};
+      m_close_valid_reg <= close_valid_reg[2] && !resync_load;
       pipe_parity_valid_reg <= |lane_pipe_error;
       cell_parity_valid_reg <= |lane_cell_error;
     end
@@ -193,6 +245,21 @@ module msf_voter #(
     m_close_seq_reg <= write_close_seq_reg;
   end
 
+  // Report a double error in an offset with the cluster's crossing
+  wire [NUM_SLOPES-1:0] lane_offset_error;
+  reg table_err_valid_reg;
+  reg [SEQ_W-1:0] table_err_seq_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      table_err_valid_reg <= 1'b0;
+      table_err_seq_reg   <= {SEQ_W{1'b0}};
+    end else begin
+      table_err_valid_reg <= |lane_offset_error;
+      table_err_seq_reg   <= s_clu_seq;
+    end
+  end
+
   // One lane per slope bin
   genvar slope;
   genvar entry;
@@ -202,8 +269,8 @@ module msf_voter #(
 
       // Gather the offsets of this slope, bank at the upper index
       for (entry = 0; entry < 2 * NUM_LAYERS; entry = entry + 1) begin : gen_offset
-        assign lane_offsets[entry*OFFSET_W+:OFFSET_W] =
-            offsets[(entry*NUM_SLOPES+slope)*OFFSET_W+:OFFSET_W];
+        assign lane_offsets[entry*OFFSET_CODE_W+:OFFSET_CODE_W] =
+            offsets[(entry*NUM_SLOPES+slope)*OFFSET_CODE_W+:OFFSET_CODE_W];
       end
 
       msf_voter_lane #(
@@ -214,10 +281,12 @@ module msf_voter #(
           .STRIP_W(STRIP_W),
           .CENT_W(CENT_W),
           .BIN_W(BIN_W),
-          .OFFSET_W(OFFSET_W)
+          .OFFSET_W(OFFSET_W),
+          .OFFSET_CODE_W(OFFSET_CODE_W)
       ) u_lane (
           .clk(clk),
           .rst(rst),
+          .flush(resync_load),
           .op_vote(op_vote),
           .op_sweep(op_sweep),
           .op_init(op_init),
@@ -236,7 +305,8 @@ module msf_voter #(
           .offer_mask(m_offer_mask[slope*NUM_LAYERS+:NUM_LAYERS]),
           .offer_count(m_offer_count[slope*COUNT_W+:COUNT_W]),
           .cell_parity_error(lane_cell_error[slope]),
-          .pipe_parity_error(lane_pipe_error[slope])
+          .pipe_parity_error(lane_pipe_error[slope]),
+          .offset_error(lane_offset_error[slope])
       );
     end
   endgenerate
@@ -247,5 +317,8 @@ module msf_voter #(
   assign m_close_seq = m_close_seq_reg;
   assign pipe_parity_valid = pipe_parity_valid_reg;
   assign cell_parity_valid = cell_parity_valid_reg;
+  assign table_err_valid = table_err_valid_reg;
+  assign table_err_seq = table_err_seq_reg;
+  assign vote_mismatch = vote_mismatch_reg;
 
 endmodule

@@ -10,10 +10,12 @@ module msf_voter_lane #(
     parameter STRIP_W = $clog2(NUM_STRIPS),
     parameter CENT_W = STRIP_W + 3,
     parameter BIN_W = $clog2(NUM_BINS),
-    parameter OFFSET_W = CENT_W + 1
+    parameter OFFSET_W = CENT_W + 1,
+    parameter OFFSET_CODE_W = OFFSET_W + `MSF_ECC_OFFSET_W
 ) (
     input clk,
     input rst,
+    input flush,
     input op_vote,
     input op_sweep,
     input op_init,
@@ -23,7 +25,7 @@ module msf_voter_lane #(
     input [`MSF_ACC_BANK_W-1:0] op_acc_bank,
     input [`MSF_TAG_W-1:0] op_tag,
     input [BIN_W-1:0] op_visit_addr,
-    input [2*NUM_LAYERS*OFFSET_W-1:0] lane_offsets,
+    input [2*NUM_LAYERS*OFFSET_CODE_W-1:0] lane_offsets,
     input [`MSF_ACC_BANKS*`MSF_TAG_W-1:0] open_tag_first,
     input [`MSF_ACC_BANKS*`MSF_TAG_W-1:0] open_tag_second,
     input [`MSF_CFG4_W-1:0] write_threshold,
@@ -32,7 +34,8 @@ module msf_voter_lane #(
     output [NUM_LAYERS-1:0] offer_mask,
     output [`MSF_VOTE_COUNT_W-1:0] offer_count,
     output cell_parity_error,
-    output pipe_parity_error
+    output pipe_parity_error,
+    output offset_error
 );
 
   localparam TAG_W = `MSF_TAG_W;
@@ -118,7 +121,25 @@ module msf_voter_lane #(
 
   // Select the offset of the cluster's bank and layer
   wire [LAYER_W:0] offset_index = {op_cfg_bank, op_layer};
-  wire [OFFSET_W-1:0] offset = lane_offsets[offset_index*OFFSET_W+:OFFSET_W];
+  wire [OFFSET_W-1:0] offset;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A single error is corrected in place and never reported by a reader.
+  wire offset_single;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire offset_double;
+
+  // Correct the selected offset codeword
+  msf_secded_dec #(
+      .DATA_W (OFFSET_W),
+      .CHECK_W(`MSF_ECC_OFFSET_W)
+  ) u_offset_dec (
+      .code(lane_offsets[offset_index*OFFSET_CODE_W+:OFFSET_CODE_W]),
+      .data(offset),
+      .single_err(offset_single),
+      .double_err(offset_double)
+  );
+
+  assign offset_error = op_vote && offset_double;
 
   // Compute the intercept bin
   wire signed [DIFF_W-1:0] centroid_wide = {{(DIFF_W - CENT_W) {1'b0}}, op_centroid};
@@ -159,6 +180,11 @@ module msf_voter_lane #(
                              write_parity_reg};
   wire write_enable = write_valid_reg && !write_parity_fail;
 
+  // Drop the votes in flight on a resync, and keep each parity bit equal to
+  // its fields. Sweeps go on, because they only clear cells of closed crossings.
+  wire read_drop = flush && read_valid_reg && (read_kind_reg == KIND_VOTE);
+  wire modify_drop = flush && modify_valid_reg && (modify_kind_reg == KIND_VOTE);
+
   // Match the word against the two operations ahead
   wire forward_write_next = modify_valid_reg && (modify_addr_reg == read_addr_reg);
   wire forward_hold_next = write_enable && (write_addr_reg == read_addr_reg);
@@ -173,11 +199,11 @@ module msf_voter_lane #(
       modify_forward_write_reg <= 1'b0;
       modify_forward_hold_reg <= 1'b0;
     end else begin
-      modify_valid_reg <= read_valid_reg;
+      modify_valid_reg <= read_valid_reg && !read_drop;
       modify_kind_reg <= read_kind_reg;
       modify_addr_reg <= read_addr_reg;
       modify_bank_reg <= read_bank_reg;
-      modify_parity_reg <= read_parity_reg;
+      modify_parity_reg <= read_parity_reg ^ read_drop;
       modify_forward_write_reg <= forward_write_next;
       modify_forward_hold_reg <= forward_hold_next;
     end
@@ -272,11 +298,11 @@ module msf_voter_lane #(
       write_parity_reg <= 1'b0;
       write_cell_error_reg <= 1'b0;
     end else begin
-      write_valid_reg <= modify_valid_reg;
+      write_valid_reg <= modify_valid_reg && !modify_drop;
       write_kind_reg <= modify_kind_reg;
       write_addr_reg <= modify_addr_reg;
       write_bank_reg <= modify_bank_reg;
-      write_parity_reg <= modify_parity_reg;
+      write_parity_reg <= modify_parity_reg ^ modify_drop;
       write_cell_error_reg <= cell_error_next;
     end
   end
@@ -312,7 +338,7 @@ module msf_voter_lane #(
     if (rst) begin
       offer_valid_reg <= 1'b0;
     end else begin
-      offer_valid_reg <= offer_valid_next;
+      offer_valid_reg <= offer_valid_next && !flush;
     end
   end
 

@@ -7,6 +7,7 @@ module msf_intake_port_checker #(
 ) (
     input                 clk,
     input                 rst,
+    input                 resync_load,
     input                 s_hit_valid,
     input                 s_hit_ready,
     input                 s_hit_layer,
@@ -14,8 +15,9 @@ module msf_intake_port_checker #(
     input [         11:0] s_hit_bcid,
     input [          2:0] s_hit_bcr,
     input                 init_busy,
-    input     [      7:0] first_live,
+    input [          7:0] first_live,
     input                 capture_valid,
+    input                 capture_discard,
     input                 request_valid,
     input                 late_valid,
     input                 oow_valid,
@@ -25,7 +27,9 @@ module msf_intake_port_checker #(
     input                 build_valid,
     input                 build_close,
     input [          7:0] build_seq,
-    input [          7:0] build_close_seq
+    input [          7:0] build_close_seq,
+    input                 table_err_valid,
+    input                 mask_rd_err
 );
 
   localparam SEQ_W = 8;
@@ -90,11 +94,35 @@ module msf_intake_port_checker #(
   assert property (@(posedge clk) disable iff (rst) $past(
       !rst
   ) && $past(
-      capture_valid
+      capture_valid && !capture_discard && !resync_load
   ) |-> $onehot(
       {request_valid, late_valid, oow_valid}
   ))
   else $error("intake: hit not classified once");
+
+  // A hit transferred before a resync is counted or removed, never queued
+  assert property (@(posedge clk) disable iff (rst) $past(
+      !rst
+  ) && $past(
+      capture_valid && (capture_discard || resync_load)
+  ) |-> !request_valid && !(late_valid && oow_valid))
+  else $error("intake: hit of a discarded crossing kept");
+
+  // Nothing of a discarded crossing survives the resync
+  assert property (@(posedge clk) disable iff (rst) $past(
+      !rst
+  ) && $past(
+      resync_load
+  ) |-> (queue_level == '0) && !build_valid && !request_valid)
+  else $error("intake: entries left after a resync");
+
+  // Table errors only for hits in the cluster stage
+  assert property (@(posedge clk) disable iff (rst) $past(
+      !rst
+  ) && table_err_valid |-> $past(
+      build_valid && mask_rd_err
+  ))
+  else $error("intake: table error without a hit");
 
   assert property (@(posedge clk) disable iff (rst) $past(
       !rst
@@ -135,8 +163,9 @@ module msf_intake_port_checker #(
     end
   end
 
+  // Markers of a discarded crossing are never written, so start over
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || resync_load) begin
       marker_seen_reg <= 1'b0;
       marker_seq_reg  <= {SEQ_W{1'b0}};
     end else if (marker_now) begin
@@ -172,6 +201,7 @@ bind msf_intake_port msf_intake_port_checker #(
 ) u_intake_port_checker (
     .clk            (clk),
     .rst            (rst),
+    .resync_load    (resync_load),
     .s_hit_valid    (s_hit_valid),
     .s_hit_ready    (s_hit_ready),
     .s_hit_layer    (s_hit_layer),
@@ -181,6 +211,7 @@ bind msf_intake_port msf_intake_port_checker #(
     .init_busy      (init_busy),
     .first_live     (first_live),
     .capture_valid  (capture_valid_reg),
+    .capture_discard(capture_discard_reg),
     .request_valid  (request_valid_reg),
     .late_valid     (late_valid_reg),
     .oow_valid      (oow_valid_reg),
@@ -190,5 +221,7 @@ bind msf_intake_port msf_intake_port_checker #(
     .build_valid    (build_valid_reg),
     .build_close    (build_close_reg),
     .build_seq      (build_seq_reg),
-    .build_close_seq(build_close_seq_reg)
+    .build_close_seq(build_close_seq_reg),
+    .table_err_valid(table_err_valid),
+    .mask_rd_err    (mask_rd_err)
 );

@@ -3,28 +3,29 @@
 module msf_merge_checker #(
     parameter NUM_PORTS = 4
 ) (
-    input                   clk,
-    input                   rst,
-    input [  NUM_PORTS-1:0] head_valid,
-    input [  NUM_PORTS-1:0] head_pop,
+    input                    clk,
+    input                    rst,
+    input                    resync_load,
+    input [   NUM_PORTS-1:0] head_valid,
+    input [   NUM_PORTS-1:0] head_pop,
     input [`MSF_PHASE_W-1:0] phase,
-    input [            7:0] seq,
-    input [            7:0] first_live,
-    input                   init_busy,
-    input                   vote_stall,
-    input                   m_clu_valid,
-    input [            7:0] m_clu_seq,
-    input                   m_close_valid,
-    input [            7:0] m_close_seq,
-    input [            7:0] closed_through,
-    input                   queue_drop_valid,
-    input [            7:0] queue_drop_seq,
-    input                   forced_close_valid,
-    input [  NUM_PORTS-1:0] pend_valid,
-    input [NUM_PORTS*8-1:0] pend_seq,
-    input [  NUM_PORTS-1:0] eligible,
-    input [  NUM_PORTS-1:0] stale_marker,
-    input                   grant_found
+    input [             7:0] seq,
+    input [             7:0] first_live,
+    input                    init_busy,
+    input                    vote_stall,
+    input                    m_clu_valid,
+    input [             7:0] m_clu_seq,
+    input                    m_close_valid,
+    input [             7:0] m_close_seq,
+    input [             7:0] closed_through,
+    input                    queue_drop_valid,
+    input [             7:0] queue_drop_seq,
+    input                    forced_close_valid,
+    input [   NUM_PORTS-1:0] pend_valid,
+    input [ NUM_PORTS*8-1:0] pend_seq,
+    input [   NUM_PORTS-1:0] eligible,
+    input [   NUM_PORTS-1:0] stale_marker,
+    input                    grant_found
 );
 
   localparam DEADLINE_XINGS = 10;
@@ -44,8 +45,9 @@ module msf_merge_checker #(
   assign drop_distance = queue_drop_seq - closed_through;
   assign deadline_distance = (seq - DEADLINE_XINGS[7:0]) - closed_through;
 
+  // After a resync the next close is again the first live crossing
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || resync_load) begin
       close_seen_reg <= 1'b0;
       close_last_reg <= 8'd0;
     end else if (m_close_valid) begin
@@ -112,6 +114,16 @@ module msf_merge_checker #(
   assert property (@(posedge clk) disable iff (rst) !pend_error)
   else $error("merge: pending marker of a closed crossing");
 
+  // A resync closes everything before the next crossing and sends nothing of it
+  assert property (@(posedge clk) disable iff (rst) $past(
+      !rst
+  ) && $past(
+      resync_load && !init_busy
+  ) |-> (closed_through == $past(
+      seq
+  )) && (pend_valid == '0) && !m_clu_valid && !m_close_valid && !queue_drop_valid)
+  else $error("merge: state of discarded crossings left after a resync");
+
   // Stale markers leave at once and the grant is work conserving
   assert property (@(posedge clk) disable iff (rst) (stale_marker & ~head_pop) == '0)
   else $error("merge: stale marker kept");
@@ -126,6 +138,7 @@ bind msf_merge msf_merge_checker #(
 ) u_merge_checker (
     .clk               (clk),
     .rst               (rst),
+    .resync_load       (resync_load),
     .head_valid        (head_valid),
     .head_pop          (head_pop),
     .phase             (phase),

@@ -8,6 +8,8 @@ module msf_voter_checker #(
     input                  clk,
     input                  rst,
     input                  init_busy,
+    input                  resync_load,
+    input [           7:0] seq,
     input                  s_clu_valid,
     input [           7:0] s_clu_seq,
     input                  s_close_valid,
@@ -42,9 +44,9 @@ module msf_voter_checker #(
   wire    [      7:0] clu_step = s_clu_seq - closed_through;
   wire    [      7:0] close_step = s_close_seq - closed_through;
 
-  // Follow clusters and closes through the pipeline
+  // Follow clusters and closes through the pipeline. A resync drops all of them.
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || resync_load) begin
       clu_pipe_valid   <= '0;
       close_pipe_valid <= '0;
     end else begin
@@ -96,6 +98,20 @@ module msf_voter_checker #(
 
   assert property (@(posedge clk) disable iff (rst) vote_stall && !init_busy |=> op_sweep)
   else $error("voter: stalled cycle not swept");
+
+  // DR-3: a cluster is held back by the sweep only while the credit is at its limit
+  assert property (@(posedge clk) disable iff (rst) vote_stall && !init_busy |=> credit == CREDIT_MAX)
+  else $error("voter: vote cycle taken by the sweep at credit %0d", credit);
+
+  // A resync closes every crossing before the next one
+  assert property (@(posedge clk) disable iff (rst) $past(
+      !rst
+  ) && $past(
+      resync_load && !init_busy
+  ) |-> closed_through == $past(
+      seq
+  ) && !m_close_valid && (m_offer_valid == '0))
+  else $error("voter: crossings before the resync still open");
 
   // The merge honours the stall
   assert property (@(posedge clk) disable iff (rst) vote_stall |=> !s_clu_valid)
@@ -150,6 +166,8 @@ bind msf_voter msf_voter_checker #(
     .clk(clk),
     .rst(rst),
     .init_busy(init_busy),
+    .resync_load(resync_load),
+    .seq(seq),
     .s_clu_valid(s_clu_valid),
     .s_clu_seq(s_clu_seq),
     .s_close_valid(s_close_valid),

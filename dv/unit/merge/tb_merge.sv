@@ -40,6 +40,7 @@ module tb_merge #(
   localparam int QUEUE_DROPPED = 2;
   localparam int PARITY_DROPPED = 3;
   localparam int MARKER_TAKEN = 4;
+  localparam int REMOVED = 5;
 
   class entry_c;
     int id;
@@ -64,6 +65,7 @@ module tb_merge #(
   logic [7:0] seq;
   logic [7:0] first_live;
   logic init_busy;
+  logic resync_load;
   logic vote_stall;
   wire m_clu_valid;
   wire [7:0] m_clu_seq;
@@ -77,6 +79,7 @@ module tb_merge #(
   wire [7:0] queue_drop_seq;
   wire forced_close_valid;
   wire parity_drop_valid;
+  wire vote_mismatch;
 
   always #5 clk = ~clk;
 
@@ -87,6 +90,7 @@ module tb_merge #(
   ) dut (
       .clk               (clk),
       .rst               (rst),
+      .resync_load       (resync_load),
       .head_valid        (head_valid),
       .head_entry        (head_entry),
       .head_pop          (head_pop),
@@ -106,7 +110,8 @@ module tb_merge #(
       .queue_drop_valid  (queue_drop_valid),
       .queue_drop_seq    (queue_drop_seq),
       .forced_close_valid(forced_close_valid),
-      .parity_drop_valid (parity_drop_valid)
+      .parity_drop_valid (parity_drop_valid),
+      .vote_mismatch     (vote_mismatch)
   );
 
   // Port queues and planned writes
@@ -132,6 +137,11 @@ module tb_merge #(
   bit may_force[int];
   int parity_drops;
   int issued_total;
+  int first_live_now;
+  int resync_at;
+  bit discarded[int];
+  int removed_total;
+  int mismatch_total;
   int next_id = 0;
   int errors = 0;
   bit trace = 1'b0;
@@ -148,8 +158,8 @@ module tb_merge #(
     logic [ENTRY_W-1:0] bits = '0;
     logic [7:0] seq_bits = 8'(xing);
     bits[CENT_W-1:0] = CENT_W'(centroid);
-    bits[LAYER_BIT] = layer;
-    bits[BANK_BIT] = bank;
+    bits[LAYER_BIT]  = layer;
+    bits[BANK_BIT]   = bank;
     bits[SEQ_LSB+:8] = seq_bits;
     bits[MARKER_BIT] = marker;
     bits[PARITY_BIT] = marker ^ (^seq_bits) ^ bank;
@@ -197,8 +207,8 @@ module tb_merge #(
   endfunction
 
   function automatic void plan_markers(int xing);
-    for (int port = 0; port < P; port++) planned[XING_CYCLES*xing+WINDOW_CLOSE].push_back(
-          make_marker(port, xing));
+    for (int port = 0; port < P; port++)
+    planned[XING_CYCLES*xing+WINDOW_CLOSE].push_back(make_marker(port, xing));
     if (xing > last_marker) last_marker = xing;
   endfunction
 
@@ -208,8 +218,8 @@ module tb_merge #(
     for (int port = 0; port < P; port++) begin
       int count = $urandom_range(0, (port == 0) ? port0_most : most);
       for (int i = 0; i < count; i++) begin
-        plan_cluster(XING_CYCLES * xing + $urandom_range(first_offset, last_offset),
-                     make_cluster(port, xing));
+        plan_cluster(XING_CYCLES * xing + $urandom_range(first_offset, last_offset), make_cluster(
+                     port, xing));
       end
     end
     plan_markers(xing);
@@ -220,8 +230,9 @@ module tb_merge #(
     int xing = (cycle < 0) ? 0 : cycle / XING_CYCLES;
     phase = (cycle < 0) ? '0 : `MSF_PHASE_W'(cycle % XING_CYCLES);
     seq = 8'(xing);
-    first_live = 8'(FIRST_LIVE);
+    first_live = 8'(first_live_now);
     init_busy = in_reset || (xing < FIRST_LIVE);
+    resync_load = !in_reset && (cycle == resync_at);
     vote_stall = !in_reset && stall_plan.exists(cycle);
     for (int port = 0; port < P; port++) begin
       head_valid[port] = !in_reset && (queues[port].size() > 0);
@@ -230,7 +241,7 @@ module tb_merge #(
     end
   endfunction
 
-  // Check the output register against the entries popped one cycle earlier
+  // Check the output target against the entries popped one cycle earlier
   function automatic void check_outputs();
     int closed_before = last_close;
     entry_c popped_clusters[$];
@@ -259,18 +270,21 @@ module tb_merge #(
       end
       forced[xing] = forced_close_valid;
       if (forced_close_valid && cycle != XING_CYCLES * xing + DEADLINE) begin
-        fail($sformatf("forced close of %0d in cycle %0d of it", xing,
-                       cycle - XING_CYCLES * xing));
+        fail($sformatf("forced close of %0d in cycle %0d of it", xing, cycle - XING_CYCLES * xing));
       end
       if (!forced_close_valid && markers_taken[xing] != P) begin
-        fail($sformatf("normal close of %0d with %0d of %0d markers taken", xing,
-                       markers_taken[xing], P));
+        fail($sformatf(
+             "normal close of %0d with %0d of %0d markers taken", xing, markers_taken[xing], P));
       end
       if (!forced_close_valid) begin
         foreach (clusters[i]) begin
           if (clusters[i].xing == xing && !clusters[i].corrupt && clusters[i].status != ISSUED) begin
-            fail($sformatf("normal close of %0d before its cluster %0d on port %0d", xing,
-                           clusters[i].id, clusters[i].port));
+            fail($sformatf(
+                 "normal close of %0d before its cluster %0d on port %0d",
+                 xing,
+                 clusters[i].id,
+                 clusters[i].port
+                 ));
           end
         end
       end
@@ -285,8 +299,8 @@ module tb_merge #(
     end
     if (cycle % XING_CYCLES == 0 && cycle / XING_CYCLES - DEADLINE_XINGS >= FIRST_LIVE &&
         last_close < cycle / XING_CYCLES - DEADLINE_XINGS) begin
-      fail($sformatf("crossing %0d not closed by its deadline", cycle / XING_CYCLES -
-                                                                    DEADLINE_XINGS));
+      fail($sformatf("crossing %0d not closed by its deadline", cycle / XING_CYCLES - DEADLINE_XINGS
+           ));
       last_close = cycle / XING_CYCLES - DEADLINE_XINGS;
     end
 
@@ -302,8 +316,12 @@ module tb_merge #(
         end
       end
       if (found < 0) begin
-        fail($sformatf("cluster seq %0d layer %0d centroid %0d was not popped", m_clu_seq,
-                       m_clu_layer, m_clu_centroid));
+        fail($sformatf(
+             "cluster seq %0d layer %0d centroid %0d was not popped",
+             m_clu_seq,
+             m_clu_layer,
+             m_clu_centroid
+             ));
       end else begin
         entry_c e = popped_clusters[found];
         popped_clusters.delete(found);
@@ -346,12 +364,16 @@ module tb_merge #(
     end
 
     foreach (popped_clusters[i]) begin
-      fail($sformatf("cluster %0d of %0d on port %0d popped but neither issued nor dropped",
-                     popped_clusters[i].id, popped_clusters[i].xing, popped_clusters[i].port));
+      fail($sformatf(
+           "cluster %0d of %0d on port %0d popped but neither issued nor dropped",
+           popped_clusters[i].id,
+           popped_clusters[i].xing,
+           popped_clusters[i].port
+           ));
     end
     foreach (popped_corrupt[i]) begin
-      fail($sformatf("corrupt entry on port %0d popped without a parity drop",
-                     popped_corrupt[i].port));
+      fail($sformatf(
+           "corrupt entry on port %0d popped without a parity drop", popped_corrupt[i].port));
     end
   endfunction
 
@@ -365,12 +387,21 @@ module tb_merge #(
       $display("FAIL time-out after %0d cycles", cycle);
       $fatal(1, "time-out");
     end
+    if (!in_reset && (cycle - 1 == resync_at)) apply_resync();
     if (!in_reset) check_outputs();
+    if (!in_reset && vote_mismatch === 1'b1) mismatch_total++;
     popped_prev.delete();
 
-    // Remove the entries popped last cycle
+    // Remove the entries popped last cycle, and every entry after a resync
     for (int port = 0; port < P; port++) begin
       if (pop_prev[port]) void'(queues[port].pop_front());
+      if (!in_reset && (cycle - 1 == resync_at)) begin
+        foreach (queues[port][i]) begin
+          queues[port][i].status = REMOVED;
+          if (!queues[port][i].marker) removed_total++;
+        end
+        queues[port].delete();
+      end
     end
 
     // Write this cycle's entries
@@ -389,7 +420,7 @@ module tb_merge #(
     // Sample the pops of this cycle
     @(negedge clk);
     stall_prev = vote_stall;
-    pop_prev = head_pop & head_valid;
+    pop_prev   = head_pop & head_valid;
     for (int port = 0; port < P; port++) begin
       if (pop_prev[port]) popped_prev.push_back(queues[port][0]);
     end
@@ -412,6 +443,11 @@ module tb_merge #(
     may_force.delete();
     parity_drops = 0;
     issued_total = 0;
+    first_live_now = FIRST_LIVE;
+    resync_at = -100;
+    discarded.delete();
+    removed_total = 0;
+    mismatch_total = 0;
     last_close = FIRST_LIVE - 1;
     last_marker = FIRST_LIVE - 1;
     pop_prev = '0;
@@ -445,6 +481,7 @@ module tb_merge #(
     end
     if (queued != 0) fail($sformatf("%s: %0d clusters never left their queue", name, queued));
     for (int xing = FIRST_LIVE; xing <= last_marker; xing++) begin
+      if (discarded.exists(xing)) continue;
       if (!close_cycle.exists(xing)) fail($sformatf("%s: crossing %0d never closed", name, xing));
       else if (forced[xing]) begin
         forced_count++;
@@ -462,8 +499,9 @@ module tb_merge #(
     if (expect_parity >= 0 && parity_drops != expect_parity) begin
       fail($sformatf("%s: %0d parity drops, expected %0d", name, parity_drops, expect_parity));
     end
-    $display("%s: %0d clusters, %0d issued, %0d forced closes, %0d queue drops, %0d parity drops, %0d errors",
-             name, clusters.size(), issued_total, forced_count, drop_count, parity_drops, errors);
+    $display(
+        "%s: %0d clusters, %0d issued, %0d forced closes, %0d queue drops, %0d parity drops, %0d errors",
+        name, clusters.size(), issued_total, forced_count, drop_count, parity_drops, errors);
   endtask
 
   // Find the crossings that the backlog at the forced close of k can make late
@@ -483,11 +521,12 @@ module tb_merge #(
       end
       if (live_clusters + 1 > slowest) slowest = live_clusters + 1;
 
-      // Allow one cycle per earlier close and two for the pending register and output
+      // Allow one cycle per earlier close and two for the pending target and output
       if (written && slowest + (later - k) + 2 > XING_CYCLES * (later - k)) begin
         may_force[later] = 1'b1;
-        $display("flood: crossing %0d needs at least %0d cycles after the forced close, may be force-closed",
-                 later, slowest);
+        $display(
+            "flood: crossing %0d needs at least %0d cycles after the forced close, may be force-closed",
+            later, slowest);
       end
     end
   endfunction
@@ -547,12 +586,12 @@ module tb_merge #(
       end
     end
     if (close_cycle.exists(k) && close_cycle[k] != XING_CYCLES * k + DEADLINE) begin
-      fail($sformatf("flood: close of %0d in cycle %0d of it", k, close_cycle[k] -
-                                                                   XING_CYCLES * k));
+      fail($sformatf("flood: close of %0d in cycle %0d of it", k, close_cycle[k] - XING_CYCLES * k
+           ));
     end
     if (k_dropped == 0 || k_issued + k_dropped != k_total) begin
-      fail($sformatf("flood: %0d clusters of %0d, %0d issued, %0d dropped", k_total, k, k_issued,
-                     k_dropped));
+      fail($sformatf(
+           "flood: %0d clusters of %0d, %0d issued, %0d dropped", k_total, k, k_issued, k_dropped));
     end
     $display("flood: crossing %0d closed in cycle %0d, %0d of %0d clusters issued, %0d dropped", k,
              close_cycle.exists(k) ? close_cycle[k] - XING_CYCLES * k : -1, k_issued, k_total,
@@ -605,10 +644,43 @@ module tb_merge #(
     run_to(k + 16);
     drain(4);
     if (close_cycle.exists(k) && close_cycle[k] != XING_CYCLES * k + DEADLINE) begin
-      fail($sformatf("parity: close of %0d in cycle %0d of it", k, close_cycle[k] -
-                                                                    XING_CYCLES * k));
+      fail($sformatf("parity: close of %0d in cycle %0d of it", k, close_cycle[k] - XING_CYCLES * k
+           ));
     end
     check_case("parity", 1'b0, 3);
+  endtask
+
+  // Plan one cycle of random traffic and stall pulses, then run it
+  task automatic traffic_cycle(int load_pct);
+    int when = cycle + 1;
+
+    // Markers of the crossing whose window closes next cycle
+    if (when % XING_CYCLES == WINDOW_CLOSE % XING_CYCLES && (when - WINDOW_CLOSE) / XING_CYCLES >= first_live_now
+        && when >= WINDOW_CLOSE) begin
+      plan_markers((when - WINDOW_CLOSE) / XING_CYCLES);
+    end
+
+    // Clusters of recent live crossings
+    for (int n = 0; n < 2; n++) begin
+      int roll = $urandom_range(0, 99);
+      if (roll < load_pct - 100 * n) begin
+        int port = $urandom_range(0, P - 1);
+        int late = ($urandom_range(0, 3) == 0) ? $urandom_range(0, MAX_LATENESS) : 0;
+        int target = when / XING_CYCLES - late;
+        if (target >= first_live_now && when - XING_CYCLES * target < WINDOW_CLOSE &&
+            queues[port].size() < QUEUE_FILL_LIMIT) begin
+          plan_cluster(when, make_cluster(port, target));
+        end
+      end
+    end
+
+    // Stall pulses
+    if ($urandom_range(0, 99) < 3) begin
+      int length = $urandom_range(1, 3);
+      for (int t = 0; t < length; t++) stall_plan[when+t] = 1'b1;
+    end
+
+    tick();
   endtask
 
   // Random traffic up to one cluster per cycle, with stall pulses
@@ -622,11 +694,12 @@ module tb_merge #(
     stop = FIRST_LIVE + xings;
     while (cycle < XING_CYCLES * stop) begin
       int xing = cycle / XING_CYCLES;
-      int when = cycle + 1;
 
       // Change the load every 40 crossings
       if (cycle % (40 * XING_CYCLES) == 0) begin
-        case ($urandom_range(0, 3))
+        case ($urandom_range(
+            0, 3
+        ))
           0: load_pct = 50;
           1: load_pct = 90;
           2: load_pct = 100;
@@ -634,33 +707,7 @@ module tb_merge #(
         endcase
       end
 
-      // Markers of the crossing whose window closes next cycle
-      if (when % XING_CYCLES == WINDOW_CLOSE % XING_CYCLES && (when - WINDOW_CLOSE) / XING_CYCLES >= FIRST_LIVE
-          && when >= WINDOW_CLOSE) begin
-        plan_markers((when - WINDOW_CLOSE) / XING_CYCLES);
-      end
-
-      // Clusters of recent crossings
-      for (int n = 0; n < 2; n++) begin
-        int roll = $urandom_range(0, 99);
-        if (roll < load_pct - 100 * n) begin
-          int port = $urandom_range(0, P - 1);
-          int late = ($urandom_range(0, 3) == 0) ? $urandom_range(0, MAX_LATENESS) : 0;
-          int target = when / XING_CYCLES - late;
-          if (target >= FIRST_LIVE && when - XING_CYCLES * target < WINDOW_CLOSE &&
-              queues[port].size() < QUEUE_FILL_LIMIT) begin
-            plan_cluster(when, make_cluster(port, target));
-          end
-        end
-      end
-
-      // Stall pulses
-      if ($urandom_range(0, 99) < 3) begin
-        int length = $urandom_range(1, 3);
-        for (int t = 0; t < length; t++) stall_plan[when+t] = 1'b1;
-      end
-
-      tick();
+      traffic_cycle(load_pct);
       if ((xing - FIRST_LIVE) / 50 > report) begin
         report = (xing - FIRST_LIVE) / 50;
         $display("random: %0d crossings, %0d clusters issued, %0d errors", xing - FIRST_LIVE,
@@ -669,6 +716,132 @@ module tb_merge #(
     end
     drain(4);
     check_case("random", 1'b1, 0);
+  endtask
+
+  // Remove what a resync in phase 8 of the previous cycle discards
+  function automatic void apply_resync();
+    int first = resync_at / XING_CYCLES + 1;
+    foreach (popped_prev[i]) begin
+      popped_prev[i].status = REMOVED;
+      if (!popped_prev[i].marker) removed_total++;
+    end
+    popped_prev.delete();
+    foreach (planned[when]) begin
+      for (int i = planned[when].size() - 1; i >= 0; i--) begin
+        if (planned[when][i].xing < first) begin
+          planned[when][i].status = REMOVED;
+          if (!planned[when][i].marker) removed_total++;
+          planned[when].delete(i);
+        end
+      end
+    end
+    for (int xing = last_close + 1; xing < first; xing++) begin
+      discarded[xing] = 1'b1;
+      must_force.delete(xing);
+      may_force.delete(xing);
+    end
+    last_close = first - 1;
+    if (last_marker < last_close) last_marker = last_close;
+    first_live_now = first;
+    $display("resync: acts at crossing %0d, %0d clusters removed so far", first, removed_total);
+  endfunction
+
+  // Resync with a backlog: nothing older leaves, later crossings run normally
+  task automatic run_resync(int xings);
+    int first;
+    int cluster_count;
+    $display("resync: %0d crossings of traffic around a resync", xings);
+    reset_dut();
+    run_to(FIRST_LIVE);
+    for (int t = 0; t < XING_CYCLES * 40; t++) traffic_cycle(130);
+
+    // Act in the next phase 8 once a marker is pending and clusters are queued
+    while (!(dut.pend_valid_reg != '0 && queues[0].size() + queues[P-1].size() > 2)) begin
+      traffic_cycle(95);
+      if (cycle > XING_CYCLES * (FIRST_LIVE + 200)) begin
+        fail("resync: no backlog with a pending marker");
+        break;
+      end
+    end
+    while (cycle % XING_CYCLES != XING_CYCLES - 2) traffic_cycle(95);
+    resync_at = cycle + 1;
+    first = resync_at / XING_CYCLES + 1;
+    traffic_cycle(130);
+    for (int t = 0; t < XING_CYCLES * xings; t++) begin
+      traffic_cycle(80);
+      if (m_clu_valid && int'(8'(m_clu_seq - 8'(first))) >= 128) begin
+        fail($sformatf("resync: cluster of %0d after the resync at %0d", m_clu_seq, first));
+      end
+      if (m_close_valid && int'(8'(m_close_seq - 8'(first))) >= 128) begin
+        fail($sformatf("resync: close of %0d after the resync at %0d", m_close_seq, first));
+      end
+    end
+    drain(4);
+    cluster_count = 0;
+    foreach (clusters[i]) begin
+      if (clusters[i].xing >= first && clusters[i].status != ISSUED) begin
+        fail($sformatf(
+             "resync: cluster %0d of crossing %0d not issued", clusters[i].id, clusters[i].xing));
+      end
+      if (clusters[i].xing >= first) cluster_count++;
+    end
+    if (removed_total == 0) fail("resync: nothing was in flight");
+    $display("resync: %0d clusters removed, %0d clusters of crossings from %0d on", removed_total,
+             cluster_count, first);
+    check_case("resync", 1'b1, 0);
+  endtask
+
+  // Flip one bit of one copy of a voted register
+  task automatic flip_voted(int voted, int copy, int bit_index);
+    case (voted * 3 + copy)
+      0:
+      dut.u_closed_through.u_copy_a.value_reg[bit_index%8] =
+          !dut.u_closed_through.u_copy_a.value_reg[bit_index%8];
+      1:
+      dut.u_closed_through.u_copy_b.value_reg[bit_index%8] =
+          !dut.u_closed_through.u_copy_b.value_reg[bit_index%8];
+      2:
+      dut.u_closed_through.u_copy_c.value_reg[bit_index%8] =
+          !dut.u_closed_through.u_copy_c.value_reg[bit_index%8];
+      3:
+      dut.u_pend.u_copy_a.value_reg[bit_index%(9*P)] =
+          !dut.u_pend.u_copy_a.value_reg[bit_index%(9*P)];
+      4:
+      dut.u_pend.u_copy_b.value_reg[bit_index%(9*P)] =
+          !dut.u_pend.u_copy_b.value_reg[bit_index%(9*P)];
+      5:
+      dut.u_pend.u_copy_c.value_reg[bit_index%(9*P)] =
+          !dut.u_pend.u_copy_c.value_reg[bit_index%(9*P)];
+      6: dut.u_robin.u_copy_a.value_reg[bit_index%2] = !dut.u_robin.u_copy_a.value_reg[bit_index%2];
+      7: dut.u_robin.u_copy_b.value_reg[bit_index%2] = !dut.u_robin.u_copy_b.value_reg[bit_index%2];
+      default:
+      dut.u_robin.u_copy_c.value_reg[bit_index%2] = !dut.u_robin.u_copy_c.value_reg[bit_index%2];
+    endcase
+  endtask
+
+  // Upsets in voted registers under traffic: behaviour unchanged, each seen once
+  task automatic run_voted();
+    int flips = 0;
+    $display("voted: upsets in the voted registers under traffic");
+    reset_dut();
+    run_to(FIRST_LIVE);
+    for (int round = 0; round < 3; round++) begin
+      for (int voted = 0; voted < 3; voted++) begin
+        for (int copy = 0; copy < 3; copy++) begin
+          int gap = $urandom_range(5, 30);
+          for (int t = 0; t < gap; t++) traffic_cycle(100);
+          flip_voted(voted, copy, $urandom_range(0, 63));
+          flips++;
+        end
+      end
+    end
+    for (int t = 0; t < XING_CYCLES * 20; t++) traffic_cycle(80);
+    drain(4);
+    if (mismatch_total != flips) begin
+      fail($sformatf("voted: %0d mismatch cycles for %0d upsets", mismatch_total, flips));
+    end
+    $display("voted: %0d upsets, %0d mismatch cycles", flips, mismatch_total);
+    check_case("voted", 1'b1, 0);
   endtask
 
   initial begin
@@ -683,6 +856,8 @@ module tb_merge #(
     run_flood();
     run_parity();
     run_random(xings);
+    run_resync(60);
+    run_voted();
 
     if (errors == 0) begin
       $display("PASS");

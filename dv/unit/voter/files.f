@@ -1,4 +1,9 @@
+rtl/msf_tmr_copy.v
+rtl/msf_tmr_reg.v
 rtl/msf_ram_1r1w.v
+rtl/msf_secded_enc.v
+rtl/msf_secded_dec.v
+dv/tb/msf_ecc_pkg.sv
 rtl/msf_voter_lane.v
 rtl/msf_voter.v
 dv/checkers/msf_voter_checker.sv

@@ -2,7 +2,9 @@
 
 `include "msf_defs.vh"
 
-module tb_voter #(
+module tb_voter
+  import msf_ecc_pkg::*;
+#(
     parameter NUM_LAYERS = 8,
     parameter NUM_STRIPS = 512,
     parameter NUM_SLOPES = 64,
@@ -14,6 +16,7 @@ module tb_voter #(
   localparam CENT_W = STRIP_W + 3;
   localparam BIN_W = $clog2(NUM_BINS);
   localparam OFFSET_W = CENT_W + 1;
+  localparam OFFSET_CODE_W = OFFSET_W + OffsetCheckW;
   localparam L = NUM_LAYERS;
   localparam NS = NUM_SLOPES;
   localparam NI = NUM_BINS;
@@ -52,11 +55,18 @@ module tb_voter #(
   localparam int ENTRY_INIT = 1;
   localparam int ENTRY_IDLE = 2;
   localparam int ENTRY_CLUSTER = 3;
+  localparam int ENTRY_DROPPED = 4;
+
+  // Operations still in the pipeline when a resync acts
+  localparam RESYNC_WRITES = WRITE_LATENCY;
+  localparam RESYNC_OUTPUTS = OUT_LATENCY;
 
   // Clock and design under test
   logic clk = 1'b0;
   logic rst = 1'b1;
   logic init_busy = 1'b1;
+  logic resync_load = 1'b0;
+  logic [7:0] xing_seq = '0;
   logic [7:0] first_live = 8'(FIRST_LIVE);
   logic s_clu_valid = 1'b0;
   logic [7:0] s_clu_seq = '0;
@@ -66,7 +76,7 @@ module tb_voter #(
   logic s_close_valid = 1'b0;
   logic [7:0] s_close_seq = '0;
   wire vote_stall;
-  logic [2*L*NS*OFFSET_W-1:0] offsets;
+  logic [2*L*NS*OFFSET_CODE_W-1:0] offsets;
   logic [2*`MSF_CFG4_W-1:0] threshold = '0;
   wire [NS-1:0] m_offer_valid;
   wire [7:0] m_offer_seq;
@@ -77,6 +87,9 @@ module tb_voter #(
   wire [7:0] m_close_seq;
   wire pipe_parity_valid;
   wire cell_parity_valid;
+  wire vote_mismatch;
+  wire table_err_valid;
+  wire [`MSF_SEQ_W-1:0] table_err_seq;
 
   always #5 clk = ~clk;
 
@@ -89,6 +102,8 @@ module tb_voter #(
       .clk(clk),
       .rst(rst),
       .init_busy(init_busy),
+      .resync_load(resync_load),
+      .seq(xing_seq),
       .first_live(first_live),
       .s_clu_valid(s_clu_valid),
       .s_clu_seq(s_clu_seq),
@@ -108,7 +123,10 @@ module tb_voter #(
       .m_close_valid(m_close_valid),
       .m_close_seq(m_close_seq),
       .pipe_parity_valid(pipe_parity_valid),
-      .cell_parity_valid(cell_parity_valid)
+      .cell_parity_valid(cell_parity_valid),
+      .table_err_valid(table_err_valid),
+      .table_err_seq(table_err_seq),
+      .vote_mismatch(vote_mismatch)
   );
 
   // Configuration
@@ -133,6 +151,7 @@ module tb_voter #(
   bit ent_close_valid[RING];
   int ent_close_seq[RING];
   bit ent_inject[RING];
+  bit ent_flush[RING];
   bit ent_in_range[RING][NS];
   int ent_bin[RING][NS];
   logic [CELL_W-1:0] ent_cell[RING][NS];
@@ -164,6 +183,14 @@ module tb_voter #(
   int close_pct = 20;
   bit scan_request = 1'b0;
   logic [NS-1:0] scan_bad;
+
+  // Resync and voted-target upsets
+  bit resync_request = 1'b0;
+  int resync_cycle = -1;
+  int resync_first = 0;
+  int mismatch_total = 0;
+  int cov_resync_drop = 0;
+  int cov_resync_flush = 0;
 
   // Observations
   int last_sweep_cycle = -1;
@@ -313,8 +340,8 @@ module tb_voter #(
       for (int layer = 0; layer < L; layer++) begin
         for (int lane = 0; lane < lane_total; lane++) begin
           offset_tab[bank][layer][lane] = rnd_range(-spread, spread);
-          offsets[((bank*L+layer)*NS+lane)*OFFSET_W+:OFFSET_W] =
-              OFFSET_W'(offset_tab[bank][layer][lane]);
+          offsets[((bank*L+layer)*NS+lane)*OFFSET_CODE_W+:OFFSET_CODE_W] = OFFSET_CODE_W'(
+              encode(MaxDataW'(OFFSET_W'(offset_tab[bank][layer][lane])), OFFSET_W, OffsetCheckW));
         end
       end
     end
@@ -331,6 +358,7 @@ module tb_voter #(
     for (int slot = 0; slot < RING; slot++) begin
       ent_kind[slot] = ENTRY_RESET;
       ent_inject[slot] = 1'b0;
+      ent_flush[slot] = 1'b0;
       ent_close_valid[slot] = 1'b0;
       ct_hist[slot] = FIRST_LIVE - 1;
     end
@@ -345,6 +373,7 @@ module tb_voter #(
     closed_through = FIRST_LIVE - 1;
     live_armed = 1'b0;
     stall_last = 1'b0;
+    resync_cycle = -1;
     parity_budget = 0;
     pipe_expect = 0;
   endtask
@@ -356,14 +385,16 @@ module tb_voter #(
     bit expect_offer;
     slot = (cyc - OUT_LATENCY) & (RING - 1);
     any_offer = 1'b0;
-    if (m_close_valid !== ent_close_valid[slot]) begin
-      fail($sformatf("close valid %b, expected %b", m_close_valid, ent_close_valid[slot]));
+    if (m_close_valid !== (ent_close_valid[slot] && !ent_flush[slot])) begin
+      fail($sformatf(
+           "close valid %b, expected %b", m_close_valid, ent_close_valid[slot] && !ent_flush[slot]
+           ));
     end else if (m_close_valid && (int'(m_close_seq) != ent_close_seq[slot])) begin
       fail($sformatf("close of %0d, expected %0d", m_close_seq, ent_close_seq[slot]));
     end
     for (int lane = 0; lane < lane_total; lane++) begin
       expect_offer = (ent_kind[slot] == ENTRY_CLUSTER) && ent_in_range[slot][lane] &&
-          ent_offer[slot][lane] && !(ent_inject[slot] && (lane == 0));
+          ent_offer[slot][lane] && !(ent_inject[slot] && (lane == 0)) && !ent_flush[slot];
       if (m_offer_valid[lane] !== expect_offer) begin
         fail($sformatf("lane %0d offer %b, expected %b", lane, m_offer_valid[lane], expect_offer));
       end else if (expect_offer) begin
@@ -390,6 +421,18 @@ module tb_voter #(
     end
     if (any_offer && m_close_valid) begin
       cov_close_offers++;
+    end
+
+    // Nothing of a crossing before the resync leaves after it, checked while
+    // the 8-bit sequence numbers cannot wrap past the resync
+    if ((resync_cycle >= 0) && (cyc > resync_cycle) && (cyc < resync_cycle + 64 * XING_CYCLES))
+    begin
+      if (m_close_valid && (((int'(m_close_seq) - resync_first) & 255) >= 128)) begin
+        fail($sformatf("close of %0d after the resync at %0d", m_close_seq, resync_first));
+      end
+      if ((m_offer_valid != '0) && (((int'(m_offer_seq) - resync_first) & 255) >= 128)) begin
+        fail($sformatf("offer of %0d after the resync at %0d", m_offer_seq, resync_first));
+      end
     end
     if (m_close_valid) begin
       close_total++;
@@ -538,6 +581,11 @@ module tb_voter #(
           note_vote(lane, addr, bank);
         end
       end
+      ENTRY_DROPPED: begin
+        if (writers != 0) begin
+          fail($sformatf("vote dropped by the resync wrote %0d lanes", writers));
+        end
+      end
       ENTRY_IDLE: begin
         if ((writers != 0) && (writers != NS)) begin
           fail($sformatf("sweep wrote %0d lanes", writers));
@@ -611,6 +659,7 @@ module tb_voter #(
     int count;
     slot = cyc & (RING - 1);
     ent_inject[slot] = 1'b0;
+    ent_flush[slot] = 1'b0;
     ent_close_valid[slot] = s_close_valid;
     ent_close_seq[slot] = int'(s_close_seq);
     if (init_busy) begin
@@ -739,6 +788,28 @@ module tb_voter #(
     end
   endtask
 
+  // Drop what a resync in this cycle removes. The write of the operation three
+  // cycles back lands, but its offer does not leave.
+  task automatic apply_resync();
+    int slot;
+    for (int distance = 0; distance < RESYNC_OUTPUTS; distance++) begin
+      slot = (cyc - distance) & (RING - 1);
+      ent_flush[slot] = 1'b1;
+      if (ent_close_valid[slot]) begin
+        cov_resync_flush++;
+      end
+      if ((distance < RESYNC_WRITES) && (ent_kind[slot] == ENTRY_CLUSTER)) begin
+        ent_kind[slot] = ENTRY_DROPPED;
+        cov_resync_drop++;
+      end
+    end
+    closed_through = FIRST_LIVE + (cyc - live_start) / XING_CYCLES;
+    ct_hist[cyc&(RING-1)] = closed_through;
+    resync_cycle = cyc;
+    resync_first = (closed_through + 1) & 255;
+    $display("voter: resync at cycle %0d, first crossing %0d", cyc, closed_through + 1);
+  endtask
+
   // Check every cycle at the clock edge
   always @(posedge clk) begin
     if (rst) begin
@@ -748,6 +819,14 @@ module tb_voter #(
       drop_injected();
       check_writes();
       take_inputs();
+      if (resync_load) begin
+        apply_resync();
+      end
+      if (vote_mismatch === 1'b1) begin
+        mismatch_total++;
+      end else if (vote_mismatch !== 1'b0) begin
+        fail("vote mismatch unknown");
+      end
       if (vote_stall) begin
         cov_stall++;
       end
@@ -805,6 +884,12 @@ module tb_voter #(
     bit close_now;
     bit pick;
     @(negedge clk);
+    xing_seq = is_live(cyc) ? 8'(FIRST_LIVE + (cyc - live_start) / XING_CYCLES) : 8'd0;
+    resync_load = resync_request && is_live(cyc) &&
+        (((cyc - live_start) % XING_CYCLES) == XING_CYCLES - 1);
+    if (resync_load) begin
+      resync_request = 1'b0;
+    end
     pick = (crossing < 0);
     next = closed_through + 1;
     age = cyc - start_cycle(next);
@@ -944,6 +1029,7 @@ module tb_voter #(
     @(negedge clk);
     rst = 1'b1;
     init_busy = 1'b1;
+    resync_load = 1'b0;
     s_clu_valid = 1'b0;
     s_close_valid = 1'b0;
     repeat (3) @(negedge clk);
@@ -1199,6 +1285,101 @@ module tb_voter #(
     full_scan("alias");
   endtask
 
+  // Resync in mid-traffic: nothing older leaves, later crossings vote from empty cells
+  task automatic test_resync();
+    int drops;
+    int flushes;
+    $display("voter: resync in mid-traffic");
+    drops = cov_resync_drop;
+    flushes = cov_resync_flush;
+    close_pct = 5;
+    random_traffic(400, 100, -1, 0);
+
+    // Hold the closes back, then release them from phase 5 so that some are in
+    // the pipeline when the resync acts in phase 8
+    hold_close = 1'b1;
+    random_traffic(30, 100, -1, 0);
+    while (((cyc - live_start) % XING_CYCLES) != 4) begin
+      random_traffic(1, 100, -1, 0);
+    end
+    hold_close = 1'b0;
+    fast_close = 1'b1;
+    resync_request = 1'b1;
+    while (resync_request) begin
+      random_traffic(1, 100, -1, 0);
+    end
+    fast_close = 1'b0;
+    random_traffic(40, 100, -1, 0);
+    full_scan("just after resync");
+    close_pct = 20;
+    random_traffic(800, 90, -1, 0);
+    full_scan("after resync");
+    if ((cov_resync_drop == drops) || (cov_resync_flush == flushes)) begin
+      fail("resync found no vote or no close in flight");
+    end
+  endtask
+
+  // Flip one bit of one copy of a voted register
+  task automatic flip_voted(int voted, int copy, int bit_index);
+    case (voted * 3 + copy)
+      0:
+      dut.u_visit_addr.u_copy_a.value_reg[bit_index%BIN_W] =
+          !dut.u_visit_addr.u_copy_a.value_reg[bit_index%BIN_W];
+      1:
+      dut.u_visit_addr.u_copy_b.value_reg[bit_index%BIN_W] =
+          !dut.u_visit_addr.u_copy_b.value_reg[bit_index%BIN_W];
+      2:
+      dut.u_visit_addr.u_copy_c.value_reg[bit_index%BIN_W] =
+          !dut.u_visit_addr.u_copy_c.value_reg[bit_index%BIN_W];
+      3: dut.u_tick.u_copy_a.value_reg[bit_index%2] = !dut.u_tick.u_copy_a.value_reg[bit_index%2];
+      4: dut.u_tick.u_copy_b.value_reg[bit_index%2] = !dut.u_tick.u_copy_b.value_reg[bit_index%2];
+      5: dut.u_tick.u_copy_c.value_reg[bit_index%2] = !dut.u_tick.u_copy_c.value_reg[bit_index%2];
+      6:
+      dut.u_credit.u_copy_a.value_reg[bit_index%7] = !dut.u_credit.u_copy_a.value_reg[bit_index%7];
+      7:
+      dut.u_credit.u_copy_b.value_reg[bit_index%7] = !dut.u_credit.u_copy_b.value_reg[bit_index%7];
+      8:
+      dut.u_credit.u_copy_c.value_reg[bit_index%7] = !dut.u_credit.u_copy_c.value_reg[bit_index%7];
+      9: dut.u_vote_stall.u_copy_a.value_reg[0] = !dut.u_vote_stall.u_copy_a.value_reg[0];
+      10: dut.u_vote_stall.u_copy_b.value_reg[0] = !dut.u_vote_stall.u_copy_b.value_reg[0];
+      11: dut.u_vote_stall.u_copy_c.value_reg[0] = !dut.u_vote_stall.u_copy_c.value_reg[0];
+      12:
+      dut.u_closed_through.u_copy_a.value_reg[bit_index%8] =
+          !dut.u_closed_through.u_copy_a.value_reg[bit_index%8];
+      13:
+      dut.u_closed_through.u_copy_b.value_reg[bit_index%8] =
+          !dut.u_closed_through.u_copy_b.value_reg[bit_index%8];
+      default:
+      dut.u_closed_through.u_copy_c.value_reg[bit_index%8] =
+          !dut.u_closed_through.u_copy_c.value_reg[bit_index%8];
+    endcase
+  endtask
+
+  // Upsets in voted registers in mid-traffic: behaviour unchanged, each seen once
+  task automatic test_voted();
+    int flips;
+    int start_count;
+    bit sent;
+    $display("voter: upsets in voted registers");
+    flips = 0;
+    start_count = mismatch_total;
+    for (int voted = 0; voted < 5; voted++) begin
+      for (int copy = 0; copy < 3; copy++) begin
+        random_traffic(rnd_range(3, 40), 80, -1, 0);
+        step(1'b0, 0, 0, 0, sent);
+        #1;
+        flip_voted(voted, copy, rnd_range(0, 7));
+        flips++;
+      end
+    end
+    random_traffic(200, 80, -1, 0);
+    full_scan("voted upsets");
+    if (mismatch_total - start_count != flips) begin
+      fail($sformatf("%0d mismatch cycles for %0d upsets", mismatch_total - start_count, flips));
+    end
+    $display("voter: %0d upsets, %0d mismatch cycles", flips, mismatch_total - start_count);
+  endtask
+
   // Run everything
   int seed;
   bit sent_first;
@@ -1258,6 +1439,11 @@ module tb_voter #(
     full_scan("60 percent");
 
     test_alias();
+    test_resync();
+    test_voted();
+    if (mismatch_total != 15) begin
+      fail($sformatf("%0d mismatch cycles in the run, 15 upsets injected", mismatch_total));
+    end
 
     $display("voter: reset in mid-traffic");
     random_traffic(37, 100, -1, 0);
@@ -1281,6 +1467,8 @@ module tb_voter #(
              cov_saturate, cov_tag_replace, cov_cell_parity, cov_pipe_parity);
     $display("voter: close with offers %0d, out of range %0d, alias empty %0d, first cycle %0d",
              cov_close_offers, cov_out_of_range, cov_alias_empty, cov_first_cycle);
+    $display("voter: resync dropped %0d votes and %0d closes in flight", cov_resync_drop,
+             cov_resync_flush);
     if ((cov_forward[1][1] == 0) || (cov_forward[1][0] == 0) || (cov_forward[2][1] == 0) ||
         (cov_forward[2][0] == 0) || (cov_vote_sweep[1] == 0) || (cov_vote_sweep[2] == 0) ||
         (cov_sweep_vote[1] == 0) || (cov_sweep_vote[2] == 0) || (cov_saturate == 0) ||
