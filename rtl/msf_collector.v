@@ -12,6 +12,7 @@ module msf_collector #(
 ) (
     input clk,
     input rst,
+    input resync_load,
     input [NUM_SLOPES-1:0] s_offer_valid,
     input [`MSF_SEQ_W-1:0] s_offer_seq,
     input [NUM_SLOPES*BIN_W-1:0] s_offer_bin,
@@ -24,7 +25,8 @@ module msf_collector #(
     output [NUM_SEGMENTS*SLOPE_W-1:0] cand_slope,
     output [NUM_SEGMENTS*BIN_W-1:0] cand_bin,
     output cand_ovf_valid,
-    output [`MSF_SEQ_W-1:0] cand_ovf_seq
+    output [`MSF_SEQ_W-1:0] cand_ovf_seq,
+    output vote_mismatch
 );
 
   localparam SEQ_W = `MSF_SEQ_W;
@@ -46,7 +48,7 @@ module msf_collector #(
     if (rst) begin
       close_valid_reg <= 1'b0;
     end else begin
-      close_valid_reg <= s_close_valid;
+      close_valid_reg <= s_close_valid && !resync_load;
     end
   end
 
@@ -72,6 +74,7 @@ module msf_collector #(
       ) u_lane (
           .clk        (clk),
           .rst        (rst),
+          .resync_load(resync_load),
           .offer_valid(s_offer_valid[lane]),
           .offer_bank (s_offer_seq[BANK_W-1:0]),
           .offer_bin  (s_offer_bin[lane*BIN_W+:BIN_W]),
@@ -92,7 +95,7 @@ module msf_collector #(
     if (rst) begin
       snap_valid_reg <= 1'b0;
     end else begin
-      snap_valid_reg <= close_valid_reg;
+      snap_valid_reg <= close_valid_reg && !resync_load;
     end
   end
 
@@ -112,15 +115,16 @@ module msf_collector #(
       .NUM_BINS    (NUM_BINS),
       .NUM_SEGMENTS(NUM_SEGMENTS)
   ) u_rank_engine (
-      .clk       (clk),
-      .rst       (rst),
-      .snap_valid(snap_valid_reg),
-      .snap_seq  (snap_seq_reg),
-      .snap_key  (snap_key),
-      .root_valid(root_valid),
-      .root_seq  (root_seq),
-      .root_key  (root_key),
-      .root_ovf  (root_ovf)
+      .clk        (clk),
+      .rst        (rst),
+      .resync_load(resync_load),
+      .snap_valid (snap_valid_reg),
+      .snap_seq   (snap_seq_reg),
+      .snap_key   (snap_key),
+      .root_valid (root_valid),
+      .root_seq   (root_seq),
+      .root_key   (root_key),
+      .root_ovf   (root_ovf)
   );
 
   // Decode the ranked keys
@@ -160,35 +164,53 @@ module msf_collector #(
   );
 
   // Tag each entry with its crossing
-  reg [NUM_ENTRIES-1:0] tag_valid_reg;
+  wire [NUM_ENTRIES-1:0] tag_valid;
   reg [NUM_ENTRIES-1:0] tag_valid_next;
-  reg [SEQ_W-1:0] tag_seq_reg[0:NUM_ENTRIES-1];
+  wire [NUM_ENTRIES*SEQ_W-1:0] tag_seq;
+  reg [NUM_ENTRIES*SEQ_W-1:0] tag_seq_next;
+  wire tag_valid_mismatch;
+  wire tag_seq_mismatch;
 
   always @(*) begin
-    tag_valid_next = tag_valid_reg;
+    tag_valid_next = tag_valid;
+    tag_seq_next   = tag_seq;
     if (root_valid) begin
       tag_valid_next[root_seq[BANK_W-1:0]] = 1'b1;
+      tag_seq_next[root_seq[BANK_W-1:0]*SEQ_W+:SEQ_W] = root_seq;
+    end
+
+    // Forget every result on a resync
+    if (resync_load) begin
+      tag_valid_next = {NUM_ENTRIES{1'b0}};
     end
   end
 
-  always @(posedge clk) begin
-    if (rst) begin
-      tag_valid_reg <= {NUM_ENTRIES{1'b0}};
-    end else begin
-      tag_valid_reg <= tag_valid_next;
-    end
-  end
+  msf_tmr_reg #(
+      .WIDTH(NUM_ENTRIES)
+  ) u_tag_valid (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (root_valid || resync_load),
+      .d       (tag_valid_next),
+      .q       (tag_valid),
+      .mismatch(tag_valid_mismatch)
+  );
 
-  always @(posedge clk) begin
-    if (root_valid) begin
-      tag_seq_reg[root_seq[BANK_W-1:0]] <= root_seq;
-    end
-  end
+  msf_tmr_reg #(
+      .WIDTH(NUM_ENTRIES * SEQ_W)
+  ) u_tag_seq (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (root_valid),
+      .d       (tag_seq_next),
+      .q       (tag_seq),
+      .mismatch(tag_seq_mismatch)
+  );
 
   // Match the read against the tag
   reg hit_reg;
   wire [BANK_W-1:0] rd_index = cand_rd_seq[BANK_W-1:0];
-  wire hit_next = tag_valid_reg[rd_index] && (tag_seq_reg[rd_index] == cand_rd_seq);
+  wire hit_next = tag_valid[rd_index] && (tag_seq[rd_index*SEQ_W+:SEQ_W] == cand_rd_seq);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -222,5 +244,18 @@ module msf_collector #(
 
   assign cand_ovf_valid = ovf_valid_reg;
   assign cand_ovf_seq   = ovf_seq_reg;
+
+  // Report a corrected upset
+  reg vote_mismatch_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      vote_mismatch_reg <= 1'b0;
+    end else begin
+      vote_mismatch_reg <= tag_valid_mismatch || tag_seq_mismatch;
+    end
+  end
+
+  assign vote_mismatch = vote_mismatch_reg;
 
 endmodule

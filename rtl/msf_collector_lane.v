@@ -14,6 +14,7 @@ module msf_collector_lane #(
 ) (
     input clk,
     input rst,
+    input resync_load,
     input offer_valid,
     input [`MSF_ACC_BANK_W-1:0] offer_bank,
     input [BIN_W-1:0] offer_bin,
@@ -62,8 +63,8 @@ module msf_collector_lane #(
       offer_valid_reg <= 1'b0;
       close_valid_reg <= 1'b0;
     end else begin
-      offer_valid_reg <= offer_valid;
-      close_valid_reg <= close_valid;
+      offer_valid_reg <= offer_valid && !resync_load;
+      close_valid_reg <= close_valid && !resync_load;
     end
   end
 
@@ -120,6 +121,11 @@ module msf_collector_lane #(
     if (close_valid_reg) begin
       valid_next[{close_bank_reg, 1'b0}] = 1'b0;
       valid_next[{close_bank_reg, 1'b1}] = 1'b0;
+    end
+
+    // Free every slot on a resync
+    if (resync_load) begin
+      valid_next = {NUM_SLOTS{1'b0}};
     end
   end
 

@@ -82,15 +82,45 @@ module msf_fit_arith #(
   wire signed [DIGIT_SUM_W-1:0] pb21 = {{(DIGIT_SUM_W - PP_W) {pb21_reg[PP_W-1]}}, pb21_reg};
   wire signed [DIGIT_SUM_W-1:0] round_half = 1 <<< ROUND_BIT;
 
+  // Reduce three addends to a sum and a carry word
+  function automatic [2*DIGIT_SUM_W-1:0] compress;
+    input [DIGIT_SUM_W-1:0] first;
+    input [DIGIT_SUM_W-1:0] second;
+    input [DIGIT_SUM_W-1:0] third;
+    begin
+      compress = {
+        ((first & second) | (first & third) | (second & third)) << 1, first ^ second ^ third
+      };
+    end
+  endfunction
+
   // Sum per coefficient digit
-  reg signed  [DIGIT_SUM_W-1:0] digit0_reg;
-  reg signed  [DIGIT_SUM_W-1:0] digit1_reg;
-  reg signed  [DIGIT_SUM_W-1:0] digit2_reg;
+  // Each digit sum goes through carry-save compressors and one carry
+  // propagate add, which keeps the stage to a single wide add in series.
+  wire [2*DIGIT_SUM_W-1:0] d0_first = compress(pa00, pa01 <<< OP_DIGIT_W, pb00);
+  wire [2*DIGIT_SUM_W-1:0] d0_second = compress(
+      d0_first[DIGIT_SUM_W-1:0], d0_first[2*DIGIT_SUM_W-1:DIGIT_SUM_W], pb01 <<< OP_DIGIT_W
+  );
+  wire [2*DIGIT_SUM_W-1:0] d0_third = compress(
+      d0_second[DIGIT_SUM_W-1:0], d0_second[2*DIGIT_SUM_W-1:DIGIT_SUM_W], round_half
+  );
+  wire [2*DIGIT_SUM_W-1:0] d1_first = compress(pa10, pa11 <<< OP_DIGIT_W, pb10);
+  wire [2*DIGIT_SUM_W-1:0] d1_second = compress(
+      d1_first[DIGIT_SUM_W-1:0], d1_first[2*DIGIT_SUM_W-1:DIGIT_SUM_W], pb11 <<< OP_DIGIT_W
+  );
+  wire [2*DIGIT_SUM_W-1:0] d2_first = compress(pa20, pa21 <<< OP_DIGIT_W, pb20);
+  wire [2*DIGIT_SUM_W-1:0] d2_second = compress(
+      d2_first[DIGIT_SUM_W-1:0], d2_first[2*DIGIT_SUM_W-1:DIGIT_SUM_W], pb21 <<< OP_DIGIT_W
+  );
+
+  reg signed [DIGIT_SUM_W-1:0] digit0_reg;
+  reg signed [DIGIT_SUM_W-1:0] digit1_reg;
+  reg signed [DIGIT_SUM_W-1:0] digit2_reg;
 
   always @(posedge clk) begin
-    digit0_reg <= pa00 + (pa01 <<< OP_DIGIT_W) + pb00 + (pb01 <<< OP_DIGIT_W) + round_half;
-    digit1_reg <= pa10 + (pa11 <<< OP_DIGIT_W) + pb10 + (pb11 <<< OP_DIGIT_W);
-    digit2_reg <= pa20 + (pa21 <<< OP_DIGIT_W) + pb20 + (pb21 <<< OP_DIGIT_W);
+    digit0_reg <= d0_third[DIGIT_SUM_W-1:0] + d0_third[2*DIGIT_SUM_W-1:DIGIT_SUM_W];
+    digit1_reg <= d1_second[DIGIT_SUM_W-1:0] + d1_second[2*DIGIT_SUM_W-1:DIGIT_SUM_W];
+    digit2_reg <= d2_second[DIGIT_SUM_W-1:0] + d2_second[2*DIGIT_SUM_W-1:DIGIT_SUM_W];
   end
 
   // Add the middle digit

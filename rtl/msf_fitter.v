@@ -3,25 +3,27 @@
 `include "msf_defs.vh"
 
 module msf_fitter #(
-    parameter NUM_LAYERS   = 8,
-    parameter NUM_STRIPS   = 512,
-    parameter NUM_SLOPES   = 64,
-    parameter NUM_BINS     = 128,
-    parameter NUM_SEGMENTS = 4,
-    parameter LINK_W       = 32,
-    parameter HB_SLOTS     = 8,
-    parameter LAYER_W      = $clog2(NUM_LAYERS),
-    parameter STRIP_W      = $clog2(NUM_STRIPS),
-    parameter CENT_W       = STRIP_W + 3,
-    parameter SLOPE_W      = $clog2(NUM_SLOPES),
-    parameter BIN_W        = $clog2(NUM_BINS),
-    parameter OFFSET_W     = CENT_W + 1,
-    parameter FIT_INT_W    = CENT_W + 2,
-    parameter CHI2_W       = (LINK_W == 32) ? 8 : 7,
-    parameter SEG_W        = SLOPE_W + BIN_W + NUM_LAYERS + 2 + CHI2_W + 11 + FIT_INT_W
+    parameter NUM_LAYERS    = 8,
+    parameter NUM_STRIPS    = 512,
+    parameter NUM_SLOPES    = 64,
+    parameter NUM_BINS      = 128,
+    parameter NUM_SEGMENTS  = 4,
+    parameter LINK_W        = 32,
+    parameter HB_SLOTS      = 8,
+    parameter LAYER_W       = $clog2(NUM_LAYERS),
+    parameter STRIP_W       = $clog2(NUM_STRIPS),
+    parameter CENT_W        = STRIP_W + 3,
+    parameter SLOPE_W       = $clog2(NUM_SLOPES),
+    parameter BIN_W         = $clog2(NUM_BINS),
+    parameter OFFSET_W      = CENT_W + 1,
+    parameter OFFSET_CODE_W = OFFSET_W + `MSF_ECC_OFFSET_W,
+    parameter FIT_INT_W     = CENT_W + 2,
+    parameter CHI2_W        = (LINK_W == 32) ? 8 : 7,
+    parameter SEG_W         = SLOPE_W + BIN_W + NUM_LAYERS + 2 + CHI2_W + 11 + FIT_INT_W
 ) (
     input clk,
     input rst,
+    input resync_load,
 
     input [`MSF_PHASE_W-1:0] phase,
     input [`MSF_SEQ_W-1:0] seq,
@@ -40,18 +42,24 @@ module msf_fitter #(
     output                       coef_rd_bank,
     output [     NUM_LAYERS-1:0] coef_rd_mask,
     input  [`MSF_COEF_SET_W-1:0] coef_rd_data,
+    input                        coef_rd_err,
 
-    input [2*NUM_LAYERS*NUM_SLOPES*OFFSET_W-1:0] offsets,
-    input [           2*NUM_LAYERS*`MSF_Z_W-1:0] z_pos,
-    input [                   2*`MSF_ROAD_W-1:0] road_width,
-    input [                   2*`MSF_CFG4_W-1:0] min_layers,
-    input [                   2*`MSF_CFG4_W-1:0] qual_layers,
-    input [               2*`MSF_CHI2_CUT_W-1:0] qual_chi2,
+    input [2*NUM_LAYERS*NUM_SLOPES*OFFSET_CODE_W-1:0] offsets,
+    input [                2*NUM_LAYERS*`MSF_Z_W-1:0] z_pos,
+    input [                        2*`MSF_ROAD_W-1:0] road_width,
+    input [                        2*`MSF_CFG4_W-1:0] min_layers,
+    input [                        2*`MSF_CFG4_W-1:0] qual_layers,
+    input [                    2*`MSF_CHI2_CUT_W-1:0] qual_chi2,
 
     output                          m_fit_valid,
     output [        `MSF_SEQ_W-1:0] m_fit_seq,
     output [  `MSF_SEG_COUNT_W-1:0] m_fit_count,
-    output [NUM_SEGMENTS*SEG_W-1:0] m_fit_segments
+    output [NUM_SEGMENTS*SEG_W-1:0] m_fit_segments,
+
+    output table_err_valid,
+    output [`MSF_SEQ_W-1:0] table_err_seq,
+
+    output vote_mismatch
 );
 
   // Datapath widths
@@ -75,12 +83,15 @@ module msf_fitter #(
   localparam ERR_ABS_W = 11;
   localparam SQ_W = 2 * ERR_ABS_W;
   localparam SQ_SUM_W = SQ_W + LAYER_W;
+  localparam TREE_W = (SQ_SUM_W > OP_W) ? SQ_SUM_W : OP_W;
+  localparam TREE_TERMS = 8;
   localparam CHI2_SHIFT = 14;
   localparam CHI2_MAX = (1 << CHI2_W) - 1;
   localparam [CHI2_W-1:0] CHI2_TOP = CHI2_MAX;
   localparam integer QUEUE_LAST = NUM_SEGMENTS - 1;
   localparam [`MSF_SEG_COUNT_W-1:0] QUEUE_FILL = QUEUE_LAST[`MSF_SEG_COUNT_W-1:0];
   localparam WARM_W = 4;
+  localparam READ_W = WARM_W + 1 + `MSF_SEQ_W + 1;
   localparam [4:0] BIN_HALF = 5'd16;
 
   // Schedule
@@ -88,6 +99,12 @@ module msf_fitter #(
   localparam [`MSF_PHASE_W-1:0] CAND_PHASE = `MSF_FIT_RD_PHASE + 1;
   localparam [`MSF_PHASE_W-1:0] LAST_PHASE = `MSF_LAST_PHASE;
   localparam [`MSF_SEQ_W-1:0] XING_DELAY = `MSF_FIT_XING_DELAY;
+  localparam integer RESULT_XING_COUNT = `MSF_CYC_FIT / `MSF_XING_CYCLES;
+  localparam integer OUT_PHASE_INDEX = `MSF_CYC_FIT % `MSF_XING_CYCLES - 1;
+  localparam [`MSF_SEQ_W-1:0] RESULT_XINGS = RESULT_XING_COUNT[`MSF_SEQ_W-1:0];
+  localparam [`MSF_PHASE_W-1:0] OUT_PHASE = OUT_PHASE_INDEX[`MSF_PHASE_W-1:0];
+  localparam [WARM_W-1:0] WARM_READ = XING_DELAY[WARM_W-1:0];
+  localparam [WARM_W-1:0] WARM_DONE = RESULT_XING_COUNT[WARM_W-1:0];
 
   // The read crossing starts 11 crossings behind crossing 0, so the idle
   // reader never addresses a crossing that is being written.
@@ -103,11 +120,9 @@ module msf_fitter #(
   localparam ST_CHI = ST_SAT + 3;
 
   // Sideband fields
-  localparam SIDE_FIRST = 0;
-  localparam SIDE_LAST = 1;
-  localparam SIDE_CAND = 2;
-  localparam SIDE_BANK = 3;
-  localparam SIDE_BIN = 4;
+  localparam SIDE_CAND = 0;
+  localparam SIDE_BANK = 1;
+  localparam SIDE_BIN = 2;
   localparam SIDE_SLOPE = SIDE_BIN + BIN_W;
   localparam SIDE_SEQ = SIDE_SLOPE + SLOPE_W;
   localparam SIDE_W = SIDE_SEQ + `MSF_SEQ_W;
@@ -115,57 +130,91 @@ module msf_fitter #(
   // Load the read crossing in phase 3
   // The read crossing is held until the next phase 3, because the choice
   // stages read the registered hit-buffer output directly for nine cycles.
-  reg [WARM_W-1:0] warm_reg;
-  reg rd_live_reg;
-  reg [`MSF_SEQ_W-1:0] rd_seq_reg;
-  reg rd_bank_reg;
+  // The warm-up count restarts on a resync, so the crossings read or fitted
+  // before the first live one give no result.
+  wire [WARM_W-1:0] warm;
+  wire rd_live;
+  wire [`MSF_SEQ_W-1:0] rd_seq;
+  wire rd_bank;
+  reg [WARM_W-1:0] warm_next;
+  reg rd_live_next;
+  reg [`MSF_SEQ_W-1:0] rd_seq_next;
+  reg rd_bank_next;
+  wire read_mismatch;
 
-  wire [`MSF_SEQ_W-1:0] rd_seq_next = seq - XING_DELAY;
+  wire [`MSF_SEQ_W-1:0] rd_seq_load = seq - XING_DELAY;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      warm_reg <= {WARM_W{1'b0}};
-      rd_live_reg <= 1'b0;
-      rd_seq_reg <= RD_SEQ_RESET;
-      rd_bank_reg <= 1'b0;
-    end else begin
-      if (phase == LAST_PHASE && warm_reg != XING_DELAY[WARM_W-1:0]) begin
-        warm_reg <= warm_reg + 1'b1;
-      end
-      if (phase == LOAD_PHASE) begin
-        rd_live_reg <= warm_reg == XING_DELAY[WARM_W-1:0];
-        rd_seq_reg  <= rd_seq_next;
-        rd_bank_reg <= xing_bank[rd_seq_next[`MSF_HB_BANK_W-1:0]];
-      end
+  always @(*) begin
+    warm_next = warm;
+    rd_live_next = rd_live;
+    rd_seq_next = rd_seq;
+    rd_bank_next = rd_bank;
+    if (phase == LAST_PHASE && warm != WARM_DONE) begin
+      warm_next = warm + 1'b1;
+    end
+    if (phase == LOAD_PHASE) begin
+      rd_live_next = warm >= WARM_READ;
+      rd_seq_next  = rd_seq_load;
+      rd_bank_next = xing_bank[rd_seq_load[`MSF_HB_BANK_W-1:0]];
+    end
+    if (resync_load) begin
+      warm_next = {WARM_W{1'b0}};
+      rd_live_next = 1'b0;
     end
   end
 
-  assign cand_rd_seq = rd_seq_reg;
-  assign hb_rd_seq   = rd_seq_reg;
+  msf_tmr_reg #(
+      .WIDTH(READ_W),
+      .RESET_VALUE({{WARM_W{1'b0}}, 1'b0, RD_SEQ_RESET, 1'b0})
+  ) u_read (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (1'b1),
+      .d       ({warm_next, rd_live_next, rd_seq_next, rd_bank_next}),
+      .q       ({warm, rd_live, rd_seq, rd_bank}),
+      .mismatch(read_mismatch)
+  );
+
+  assign cand_rd_seq = rd_seq;
+  assign hb_rd_seq   = rd_seq;
 
   // Issue one candidate a cycle
-  reg [`MSF_SEG_COUNT_W-1:0] queue_left_reg;
+  wire [`MSF_SEG_COUNT_W-1:0] queue_left;
+  reg [`MSF_SEG_COUNT_W-1:0] queue_left_next;
+  wire queue_mismatch;
   reg [NUM_SEGMENTS-1:0] queue_valid_reg;
   reg [NUM_SEGMENTS*SLOPE_W-1:0] queue_slope_reg;
   reg [NUM_SEGMENTS*BIN_W-1:0] queue_bin_reg;
 
-  wire issue_first = rd_live_reg && phase == CAND_PHASE;
-  wire issue_rest = queue_left_reg != 0;
+  wire issue_first = rd_live && phase == CAND_PHASE;
+  wire issue_rest = queue_left != 0;
   wire issue_valid = issue_first || issue_rest;
-  wire issue_last = issue_first ? NUM_SEGMENTS == 1 : queue_left_reg == 1;
   wire issue_cand = issue_first ? cand_valid[0] : queue_valid_reg[0];
   wire [SLOPE_W-1:0] issue_slope = issue_first ? cand_slope[SLOPE_W-1:0] : queue_slope_reg[SLOPE_W-1:0];
   wire [BIN_W-1:0] issue_bin = issue_first ? cand_bin[BIN_W-1:0] : queue_bin_reg[BIN_W-1:0];
 
-  always @(posedge clk) begin
-    if (rst) begin
-      queue_left_reg <= {`MSF_SEG_COUNT_W{1'b0}};
-    end else if (issue_first) begin
-      queue_left_reg <= QUEUE_FILL;
+  always @(*) begin
+    queue_left_next = queue_left;
+    if (issue_first) begin
+      queue_left_next = QUEUE_FILL;
     end else if (issue_rest) begin
-      queue_left_reg <= queue_left_reg - 1'b1;
+      queue_left_next = queue_left - 1'b1;
+    end
+    if (resync_load) begin
+      queue_left_next = {`MSF_SEG_COUNT_W{1'b0}};
     end
   end
+
+  msf_tmr_reg #(
+      .WIDTH(`MSF_SEG_COUNT_W)
+  ) u_queue_left (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (1'b1),
+      .d       (queue_left_next),
+      .q       (queue_left),
+      .mismatch(queue_mismatch)
+  );
 
   // Hold the remaining candidates
   // They are captured in phase 5, so the collector output may change later.
@@ -185,15 +234,13 @@ module msf_fitter #(
   reg [ST_CHI:ST_ROAD] valid_reg;
   reg [SIDE_W-1:0] side_reg[ST_ROAD:ST_CHI];
 
-  wire [SIDE_W-1:0] issue_side = {
-    rd_seq_reg, issue_slope, issue_bin, rd_bank_reg, issue_cand, issue_last, issue_first
-  };
+  wire [SIDE_W-1:0] issue_side = {rd_seq, issue_slope, issue_bin, rd_bank, issue_cand};
 
   always @(posedge clk) begin
     if (rst) begin
       valid_reg <= {ST_CHI - ST_ROAD + 1{1'b0}};
     end else begin
-      valid_reg <= {valid_reg[ST_CHI-1:ST_ROAD], issue_valid};
+      valid_reg <= {valid_reg[ST_CHI-1:ST_ROAD], issue_valid} & {ST_CHI - ST_ROAD + 1{!resync_load}};
     end
   end
 
@@ -210,24 +257,74 @@ module msf_fitter #(
   // fanout of the bank register small.
   localparam TABLE_ROWS = 2 * NUM_SLOPES;
   wire [CENTRE_W-1:0] issue_base = {{(CENTRE_W - BIN_W - 5) {1'b0}}, issue_bin, BIN_HALF};
-  wire [TABLE_ROWS-1:0] issue_row_hot = {{(TABLE_ROWS - 1) {1'b0}}, 1'b1} << {rd_bank_reg, issue_slope};
-  reg [NUM_LAYERS*CENTRE_W-1:0] centre_next;
+  wire [TABLE_ROWS-1:0] issue_row_hot = {{(TABLE_ROWS - 1) {1'b0}}, 1'b1} << {rd_bank, issue_slope};
+  wire [NUM_LAYERS*CENTRE_W-1:0] centre_next;
   reg [NUM_LAYERS*CENTRE_W-1:0] centre_reg;
-  reg [OFFSET_W-1:0] issue_offset;
-  reg [OFFSET_W-1:0] row_offset;
+  reg [NUM_LAYERS*OFFSET_CODE_W-1:0] issue_codes;
+  reg [OFFSET_CODE_W-1:0] row_code;
+  wire [NUM_LAYERS-1:0] issue_offset_double;
 
-  always @(*) begin : road_centres
+  always @(*) begin : road_codes
     integer layer;
     integer row;
+    issue_codes = {NUM_LAYERS * OFFSET_CODE_W{1'b0}};
     for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
-      issue_offset = {OFFSET_W{1'b0}};
       for (row = 0; row < TABLE_ROWS; row = row + 1) begin
-        row_offset = offsets[(((row/NUM_SLOPES)*NUM_LAYERS+layer)*NUM_SLOPES+row%NUM_SLOPES)*OFFSET_W+:OFFSET_W];
-        issue_offset = issue_offset | ({OFFSET_W{issue_row_hot[row]}} & row_offset);
+        row_code = offsets[(((row/NUM_SLOPES)*NUM_LAYERS+layer)*NUM_SLOPES+row%NUM_SLOPES)*OFFSET_CODE_W+:OFFSET_CODE_W];
+        issue_codes[layer*OFFSET_CODE_W+:OFFSET_CODE_W] = issue_codes[layer*OFFSET_CODE_W+:OFFSET_CODE_W] |
+            ({OFFSET_CODE_W{issue_row_hot[row]}} & row_code);
       end
-      centre_next[layer*CENTRE_W+:CENTRE_W] = issue_base + {{(CENTRE_W - OFFSET_W) {issue_offset[OFFSET_W-1]}}, issue_offset};
     end
   end
+
+  // Correct the selected offset of every layer
+  genvar gc;
+  generate
+    for (gc = 0; gc < NUM_LAYERS; gc = gc + 1) begin : g_road_offset
+      wire [OFFSET_W-1:0] issue_offset;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // A single error is corrected in place and never reported by a reader.
+      wire issue_offset_single;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      msf_secded_dec #(
+          .DATA_W (OFFSET_W),
+          .CHECK_W(`MSF_ECC_OFFSET_W)
+      ) u_offset_dec (
+          .code(issue_codes[gc*OFFSET_CODE_W+:OFFSET_CODE_W]),
+          .data(issue_offset),
+          .single_err(issue_offset_single),
+          .double_err(issue_offset_double[gc])
+      );
+
+      assign centre_next[gc*CENTRE_W+:CENTRE_W] = issue_base +
+          {{(CENTRE_W - OFFSET_W) {issue_offset[OFFSET_W-1]}}, issue_offset};
+    end
+  endgenerate
+
+  // Report a double error of an offset or a coefficient set with the
+  // candidate's crossing, once the coefficients are back
+  reg [ST_VALUE:ST_ROAD] offset_err_reg;
+  reg table_err_valid_reg;
+  reg [`MSF_SEQ_W-1:0] table_err_seq_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      offset_err_reg <= {ST_VALUE - ST_ROAD + 1{1'b0}};
+      table_err_valid_reg <= 1'b0;
+      table_err_seq_reg <= {`MSF_SEQ_W{1'b0}};
+    end else begin
+      offset_err_reg <= {
+        offset_err_reg[ST_VALUE-1:ST_ROAD], issue_valid && issue_cand && |issue_offset_double
+      };
+      table_err_valid_reg <= offset_err_reg[ST_VALUE] ||
+          (valid_reg[ST_VALUE] && side_reg[ST_VALUE][SIDE_CAND] && coef_rd_err);
+      table_err_seq_reg <= side_reg[ST_VALUE][SIDE_SEQ+:`MSF_SEQ_W];
+    end
+  end
+
+  assign table_err_valid = table_err_valid_reg;
+  assign table_err_seq   = table_err_seq_reg;
 
   always @(posedge clk) begin
     centre_reg <= centre_next;
@@ -306,9 +403,52 @@ module msf_fitter #(
     end
   end
 
+  // Reduce three addends to a sum and a carry word
+  function automatic [2*TREE_W-1:0] compress;
+    input [TREE_W-1:0] first;
+    input [TREE_W-1:0] second;
+    input [TREE_W-1:0] third;
+    begin
+      compress = {
+        ((first & second) | (first & third) | (second & third)) << 1, first ^ second ^ third
+      };
+    end
+  endfunction
+
+  // Add the per-layer terms in a carry-save tree
+  // Four compressor levels and one carry propagate add replace a chain of
+  // seven adds, which would not fit the clock period.
+  function automatic [TREE_W-1:0] tree_sum;
+    input [TREE_TERMS*TREE_W-1:0] terms;
+    reg [2*TREE_W-1:0] level_a;
+    reg [2*TREE_W-1:0] level_b;
+    reg [2*TREE_W-1:0] level_c;
+    reg [2*TREE_W-1:0] level_d;
+    reg [2*TREE_W-1:0] level_e;
+    reg [2*TREE_W-1:0] level_f;
+    begin
+      level_a = compress(terms[0+:TREE_W], terms[TREE_W+:TREE_W], terms[2*TREE_W+:TREE_W]);
+      level_b = compress(terms[3*TREE_W+:TREE_W], terms[4*TREE_W+:TREE_W], terms[5*TREE_W+:TREE_W]);
+      level_c = compress(level_a[TREE_W-1:0], level_a[2*TREE_W-1:TREE_W], level_b[TREE_W-1:0]);
+      level_d =
+          compress(level_b[2*TREE_W-1:TREE_W], terms[6*TREE_W+:TREE_W], terms[7*TREE_W+:TREE_W]);
+      level_e = compress(level_c[TREE_W-1:0], level_c[2*TREE_W-1:TREE_W], level_d[TREE_W-1:0]);
+      level_f =
+          compress(level_e[TREE_W-1:0], level_e[2*TREE_W-1:TREE_W], level_d[2*TREE_W-1:TREE_W]);
+      tree_sum = level_f[TREE_W-1:0] + level_f[2*TREE_W-1:TREE_W];
+    end
+  endfunction
+
   // Sum values and weighted values
   reg signed [VAL_W-1:0] value_item;
   reg signed [ZV_W-1:0] zv_item;
+  reg [TREE_TERMS*TREE_W-1:0] value_terms;
+  reg [TREE_TERMS*TREE_W-1:0] zv_terms;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The tree is as wide as its widest use, and narrower sums drop the top.
+  reg [TREE_W-1:0] value_total;
+  reg [TREE_W-1:0] zv_total;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg signed [SUM_V_W-1:0] sum_v_next;
   reg signed [OP_W-1:0] sum_zv_next;
   reg signed [SUM_V_W-1:0] sum_v_reg;
@@ -317,14 +457,18 @@ module msf_fitter #(
 
   always @(*) begin : value_sums
     integer layer;
-    sum_v_next  = {SUM_V_W{1'b0}};
-    sum_zv_next = {OP_W{1'b0}};
+    value_terms = {TREE_TERMS * TREE_W{1'b0}};
+    zv_terms = {TREE_TERMS * TREE_W{1'b0}};
     for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
       value_item = value_reg[ST_VALUE][layer*VAL_W+:VAL_W];
       zv_item = zv_reg[layer*ZV_W+:ZV_W];
-      sum_v_next = sum_v_next + {{(SUM_V_W - VAL_W) {value_item[VAL_W-1]}}, value_item};
-      sum_zv_next = sum_zv_next + {{(OP_W - ZV_W) {zv_item[ZV_W-1]}}, zv_item};
+      value_terms[layer*TREE_W+:TREE_W] = {{(TREE_W - VAL_W) {value_item[VAL_W-1]}}, value_item};
+      zv_terms[layer*TREE_W+:TREE_W] = {{(TREE_W - ZV_W) {zv_item[ZV_W-1]}}, zv_item};
     end
+    value_total = tree_sum(value_terms);
+    zv_total = tree_sum(zv_terms);
+    sum_v_next = value_total[SUM_V_W-1:0];
+    sum_zv_next = zv_total[OP_W-1:0];
   end
 
   always @(posedge clk) begin
@@ -473,15 +617,22 @@ module msf_fitter #(
   end
 
   // Sum squares into the chi-square
+  reg [TREE_TERMS*TREE_W-1:0] square_terms;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bits below the chi-square field and above the sum width are dropped.
+  reg [TREE_W-1:0] square_total;
   reg [SQ_SUM_W-1:0] square_sum;
-  reg [  CHI2_W-1:0] chi2_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [CHI2_W-1:0] chi2_reg;
 
-  always @(*) begin : square_total
+  always @(*) begin : square_sums
     integer layer;
-    square_sum = {SQ_SUM_W{1'b0}};
+    square_terms = {TREE_TERMS * TREE_W{1'b0}};
     for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
-      square_sum = square_sum + {{(SQ_SUM_W - SQ_W) {1'b0}}, square_reg[layer*SQ_W+:SQ_W]};
+      square_terms[layer*TREE_W+:TREE_W] = {{(TREE_W - SQ_W) {1'b0}}, square_reg[layer*SQ_W+:SQ_W]};
     end
+    square_total = tree_sum(square_terms);
+    square_sum   = square_total[SQ_SUM_W-1:0];
   end
 
   wire chi2_over = square_big_reg || square_sum[SQ_SUM_W-1:CHI2_SHIFT] > CHI2_MAX;
@@ -517,17 +668,25 @@ module msf_fitter #(
   };
 
   // Append to the result of the crossing
+  // The result leaves at a fixed phase with the crossing taken from the
+  // timer, so an upset in the pipeline never moves a result to another
+  // crossing or suppresses one.
+  reg [`MSF_SEG_COUNT_W-1:0] acc_count_reg;
+  reg [NUM_SEGMENTS*SEG_W-1:0] acc_segments_reg;
+  reg [`MSF_SEG_COUNT_W-1:0] count_next;
+  reg [NUM_SEGMENTS*SEG_W-1:0] segments_next;
   reg m_fit_valid_reg;
   reg [`MSF_SEQ_W-1:0] m_fit_seq_reg;
   reg [`MSF_SEG_COUNT_W-1:0] m_fit_count_reg;
   reg [NUM_SEGMENTS*SEG_W-1:0] m_fit_segments_reg;
-  reg [`MSF_SEG_COUNT_W-1:0] count_next;
-  reg [NUM_SEGMENTS*SEG_W-1:0] segments_next;
+
+  wire out_now = phase == OUT_PHASE;
+  wire out_live = warm == WARM_DONE;
 
   always @(*) begin : append
     integer slot;
-    count_next = chi_side[SIDE_FIRST] ? {`MSF_SEG_COUNT_W{1'b0}} : m_fit_count_reg;
-    segments_next = chi_side[SIDE_FIRST] ? {NUM_SEGMENTS * SEG_W{1'b0}} : m_fit_segments_reg;
+    count_next = acc_count_reg;
+    segments_next = acc_segments_reg;
     for (slot = 0; slot < NUM_SEGMENTS; slot = slot + 1) begin
       if (give && count_next == slot[`MSF_SEG_COUNT_W-1:0]) begin
         segments_next[slot*SEG_W+:SEG_W] = segment;
@@ -537,15 +696,26 @@ module msf_fitter #(
   end
 
   always @(posedge clk) begin
+    if (rst || resync_load || out_now) begin
+      acc_count_reg <= {`MSF_SEG_COUNT_W{1'b0}};
+      acc_segments_reg <= {NUM_SEGMENTS * SEG_W{1'b0}};
+    end else begin
+      acc_count_reg <= count_next;
+      acc_segments_reg <= segments_next;
+    end
+  end
+
+  // Present the result in the budget phase
+  always @(posedge clk) begin
     if (rst) begin
       m_fit_valid_reg <= 1'b0;
       m_fit_seq_reg <= {`MSF_SEQ_W{1'b0}};
       m_fit_count_reg <= {`MSF_SEG_COUNT_W{1'b0}};
       m_fit_segments_reg <= {NUM_SEGMENTS * SEG_W{1'b0}};
     end else begin
-      m_fit_valid_reg <= valid_reg[ST_CHI] && chi_side[SIDE_LAST];
-      if (valid_reg[ST_CHI]) begin
-        m_fit_seq_reg <= chi_side[SIDE_SEQ+:`MSF_SEQ_W];
+      m_fit_valid_reg <= out_now && out_live && !resync_load;
+      if (out_now) begin
+        m_fit_seq_reg <= seq - RESULT_XINGS;
         m_fit_count_reg <= count_next;
         m_fit_segments_reg <= segments_next;
       end
@@ -556,5 +726,18 @@ module msf_fitter #(
   assign m_fit_seq = m_fit_seq_reg;
   assign m_fit_count = m_fit_count_reg;
   assign m_fit_segments = m_fit_segments_reg;
+
+  // Report a corrected upset
+  reg vote_mismatch_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      vote_mismatch_reg <= 1'b0;
+    end else begin
+      vote_mismatch_reg <= read_mismatch || queue_mismatch;
+    end
+  end
+
+  assign vote_mismatch = vote_mismatch_reg;
 
 endmodule

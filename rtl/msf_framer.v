@@ -21,6 +21,7 @@ module msf_framer #(
 ) (
     input                                   clk,
     input                                   rst,
+    input                                   resync_load,
     input  [              `MSF_PHASE_W-1:0] phase,
     input                                   xing_start,
     input  [                `MSF_SEQ_W-1:0] seq,
@@ -42,10 +43,12 @@ module msf_framer #(
     input  [                `MSF_SEQ_W-1:0] cand_ovf_seq,
     input                                   clu_valid,
     input  [                `MSF_SEQ_W-1:0] clu_seq,
-    input                                   table_err_valid,
-    input  [                `MSF_SEQ_W-1:0] table_err_seq,
+    input  [                 NUM_PORTS+1:0] table_err_valid,
+    input  [  (NUM_PORTS+2)*`MSF_SEQ_W-1:0] table_err_seq,
     input                                   cal_valid,
     input  [                `MSF_SEQ_W-1:0] cal_seq,
+    output                                  slot_missing_valid,
+    output                                  vote_mismatch,
     output [                    LINK_W-1:0] m_link_data
 );
 
@@ -77,7 +80,7 @@ module msf_framer #(
   localparam [XING_INDEX_W-1:0] ALIGN_XINGS = `MSF_FRAME_DELAY;
 
   // Accept an event only for a crossing whose frame is still to be built
-  function in_window;
+  function automatic in_window;
     input [SEQ_W-1:0] current;
     input [SEQ_W-1:0] event_seq;
     reg [SEQ_W-1:0] age;
@@ -88,33 +91,39 @@ module msf_framer #(
   endfunction
 
   // Crossing table
-  reg  [                  BCID_W-1:0] xing_bcid_mem    [0:XING_SLOTS-1];
+  reg  [                  BCID_W-1:0] xing_bcid_mem      [0:XING_SLOTS-1];
   reg  [XING_SLOTS*EVENT_FLAGS_W-1:0] xing_flags_reg;
   reg  [XING_SLOTS*EVENT_FLAGS_W-1:0] xing_flags_next;
   reg  [     XING_SLOTS*STATUS_W-1:0] xing_status_reg;
   reg  [     XING_SLOTS*STATUS_W-1:0] xing_status_next;
 
   // Fit buffer
-  reg  [               FIT_SLOTS-1:0] fit_valid_reg;
+  wire [               FIT_SLOTS-1:0] fit_valid;
   reg  [               FIT_SLOTS-1:0] fit_valid_next;
-  reg  [                   SEQ_W-1:0] fit_seq_mem      [ 0:FIT_SLOTS-1];
-  reg  [                 COUNT_W-1:0] fit_count_mem    [ 0:FIT_SLOTS-1];
-  reg  [                 BLOCK_W-1:0] fit_segments_mem [ 0:FIT_SLOTS-1];
+  wire [         FIT_SLOTS*SEQ_W-1:0] fit_seq;
+  reg  [         FIT_SLOTS*SEQ_W-1:0] fit_seq_next;
+  wire                                fit_valid_mismatch;
+  wire                                fit_seq_mismatch;
+  reg  [                 COUNT_W-1:0] fit_count_mem      [ 0:FIT_SLOTS-1];
+  reg  [                 BLOCK_W-1:0] fit_segments_mem   [ 0:FIT_SLOTS-1];
 
   // Frame assembly and link
   reg  [                 FRAME_W-1:0] frame_reg;
   reg  [                 FRAME_W-1:0] frame_next;
   reg  [                   CRC_W-1:0] crc_reg;
   wire [                   CRC_W-1:0] crc_value;
-  reg                                 slot_align_reg;
+  wire                                slot_align;
   reg                                 slot_align_next;
-  reg  [            XING_INDEX_W-1:0] align_count_reg;
+  wire [            XING_INDEX_W-1:0] align_count;
   reg  [            XING_INDEX_W-1:0] align_count_next;
+  wire                                align_mismatch;
   reg  [                  LINK_W-1:0] link_reg;
   reg  [                  LINK_W-1:0] link_next;
+  reg                                 frame_missing_reg;
+  reg                                 slot_missing_reg;
 
   // Decode an event to its crossing slot
-  function [XING_SLOTS-1:0] slot_decode;
+  function automatic [XING_SLOTS-1:0] slot_decode;
     input valid;
     input [SEQ_W-1:0] current;
     input [SEQ_W-1:0] event_seq;
@@ -127,21 +136,30 @@ module msf_framer #(
   endfunction
 
   reg [XING_SLOTS-1:0] late_hit;
+  reg [XING_SLOTS-1:0] table_hit;
   wire [XING_SLOTS-1:0] queue_hit = slot_decode(queue_drop_valid, seq, queue_drop_seq);
   wire [XING_SLOTS-1:0] hitbuf_hit = slot_decode(hb_ovf_valid, seq, hb_ovf_seq);
   wire [XING_SLOTS-1:0] cand_hit = slot_decode(cand_ovf_valid, seq, cand_ovf_seq);
-  wire [XING_SLOTS-1:0] table_hit = slot_decode(table_err_valid, seq, table_err_seq);
   wire [XING_SLOTS-1:0] cal_hit = slot_decode(cal_valid, seq, cal_seq);
   wire [XING_SLOTS-1:0] cluster_hit = slot_decode(clu_valid, seq, clu_seq);
   wire [XING_SLOTS-1:0] start_hit = slot_decode(xing_start, seq, seq);
   reg [EVENT_FLAGS_W-1:0] event_set[0:XING_SLOTS-1];
   integer slot;
   integer port;
+  integer source;
 
   always @(*) begin
     late_hit = {XING_SLOTS{1'b0}};
     for (port = 0; port < NUM_PORTS; port = port + 1) begin
       late_hit = late_hit | slot_decode(late_valid[port], seq, late_seq[port*SEQ_W+:SEQ_W]);
+    end
+  end
+
+  always @(*) begin
+    table_hit = {XING_SLOTS{1'b0}};
+    for (source = 0; source < NUM_PORTS + 2; source = source + 1) begin
+      table_hit = table_hit |
+          slot_decode(table_err_valid[source], seq, table_err_seq[source*SEQ_W+:SEQ_W]);
     end
   end
 
@@ -201,22 +219,41 @@ module msf_framer #(
 
   // Store fit results, and free an entry once its frame is built
   always @(*) begin
-    fit_valid_next = fit_valid_reg;
+    fit_valid_next = fit_valid;
+    fit_seq_next   = fit_seq;
     if (build_now) begin
       fit_valid_next[build_fit] = 1'b0;
     end
     if (s_fit_valid) begin
       fit_valid_next[s_fit_seq[FIT_INDEX_W-1:0]] = 1'b1;
+      fit_seq_next[s_fit_seq[FIT_INDEX_W-1:0]*SEQ_W+:SEQ_W] = s_fit_seq;
+    end
+    if (resync_load) begin
+      fit_valid_next = {FIT_SLOTS{1'b0}};
     end
   end
 
-  always @(posedge clk) begin
-    if (rst) begin
-      fit_valid_reg <= {FIT_SLOTS{1'b0}};
-    end else begin
-      fit_valid_reg <= fit_valid_next;
-    end
-  end
+  msf_tmr_reg #(
+      .WIDTH(FIT_SLOTS)
+  ) u_fit_valid (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (1'b1),
+      .d       (fit_valid_next),
+      .q       (fit_valid),
+      .mismatch(fit_valid_mismatch)
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(FIT_SLOTS * SEQ_W)
+  ) u_fit_seq (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (s_fit_valid),
+      .d       (fit_seq_next),
+      .q       (fit_seq),
+      .mismatch(fit_seq_mismatch)
+  );
 
   // Reorder segments so that segment 0 leads the block
   reg [BLOCK_W-1:0] fit_block;
@@ -234,14 +271,13 @@ module msf_framer #(
 
   always @(posedge clk) begin
     if (s_fit_valid) begin
-      fit_seq_mem[s_fit_seq[FIT_INDEX_W-1:0]] <= s_fit_seq;
       fit_count_mem[s_fit_seq[FIT_INDEX_W-1:0]] <= s_fit_count;
       fit_segments_mem[s_fit_seq[FIT_INDEX_W-1:0]] <= fit_block;
     end
   end
 
   // Gather the fields of the frame
-  wire fit_found = fit_valid_reg[build_fit] && (fit_seq_mem[build_fit] == build_seq);
+  wire fit_found = fit_valid[build_fit] && (fit_seq[build_fit*SEQ_W+:SEQ_W] == build_seq);
   wire [COUNT_W-1:0] frame_count = fit_found ? fit_count_mem[build_fit] : {COUNT_W{1'b0}};
   wire [BLOCK_W-1:0] frame_block = fit_found ? fit_segments_mem[build_fit] : {BLOCK_W{1'b0}};
   wire [FLAGS_W-1:0] frame_flags = {
@@ -292,16 +328,33 @@ module msf_framer #(
   // Build the next frame in the second-last phase
   always @(*) begin
     frame_next = frame_reg;
-    slot_align_next = slot_align_reg;
     if (build_now) begin
       frame_next = frame_fields;
-      slot_align_next = init_busy || (align_count_reg != {XING_INDEX_W{1'b0}});
     end
   end
 
   always @(posedge clk) begin
     frame_reg <= frame_next;
   end
+
+  // Report a live frame sent without its fit result
+  // A resync acts in the last phase, after the next frame was built, so the
+  // word leaving now is taken from the alignment pattern directly.
+  wire slot_align_now = slot_align || resync_load;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      frame_missing_reg <= 1'b0;
+      slot_missing_reg  <= 1'b0;
+    end else begin
+      if (build_now) begin
+        frame_missing_reg <= !fit_found;
+      end
+      slot_missing_reg <= (phase == LAST_PHASE) && !slot_align_now && frame_missing_reg;
+    end
+  end
+
+  assign slot_missing_valid = slot_missing_reg;
 
   // Register the CRC in the last phase
   msf_crc16 #(
@@ -317,13 +370,33 @@ module msf_framer #(
     end
   end
 
-  // Count the alignment frames after initialization
+  // Count the alignment frames after initialization and resync
   always @(*) begin
-    align_count_next = align_count_reg;
-    if (xing_start && !init_busy && align_count_reg != {XING_INDEX_W{1'b0}}) begin
-      align_count_next = align_count_reg - 1'b1;
+    slot_align_next  = slot_align;
+    align_count_next = align_count;
+    if (build_now) begin
+      slot_align_next = init_busy || (align_count != {XING_INDEX_W{1'b0}});
+    end
+    if (xing_start && !init_busy && align_count != {XING_INDEX_W{1'b0}}) begin
+      align_count_next = align_count - 1'b1;
+    end
+    if (resync_load) begin
+      slot_align_next  = 1'b1;
+      align_count_next = ALIGN_XINGS;
     end
   end
+
+  msf_tmr_reg #(
+      .WIDTH(1 + XING_INDEX_W),
+      .RESET_VALUE({1'b1, ALIGN_XINGS})
+  ) u_align (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (1'b1),
+      .d       ({slot_align_next, align_count_next}),
+      .q       ({slot_align, align_count}),
+      .mismatch(align_mismatch)
+  );
 
   // Pick the word of the next cycle
   wire [`MSF_FRAME_WORDS*LINK_W-1:0] frame_words = {frame_reg, crc_reg};
@@ -342,7 +415,7 @@ module msf_framer #(
     end else begin
       word_index = phase + 1'b1;
     end
-    if (slot_align_reg) begin
+    if (slot_align_now) begin
       link_next = align_word;
     end else begin
       link_next = words_by_index[word_index*LINK_W+:LINK_W];
@@ -351,16 +424,25 @@ module msf_framer #(
 
   always @(posedge clk) begin
     if (rst) begin
-      slot_align_reg <= 1'b1;
-      align_count_reg <= ALIGN_XINGS;
       link_reg <= align_first;
     end else begin
-      slot_align_reg <= slot_align_next;
-      align_count_reg <= align_count_next;
       link_reg <= link_next;
     end
   end
 
   assign m_link_data = link_reg;
+
+  // Report a corrected upset
+  reg vote_mismatch_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      vote_mismatch_reg <= 1'b0;
+    end else begin
+      vote_mismatch_reg <= fit_valid_mismatch || fit_seq_mismatch || align_mismatch;
+    end
+  end
+
+  assign vote_mismatch = vote_mismatch_reg;
 
 endmodule

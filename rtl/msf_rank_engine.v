@@ -14,6 +14,7 @@ module msf_rank_engine #(
 ) (
     input clk,
     input rst,
+    input resync_load,
     input snap_valid,
     input [`MSF_SEQ_W-1:0] snap_seq,
     input [NUM_SLOPES*2*KEY_W-1:0] snap_key,
@@ -141,7 +142,7 @@ module msf_rank_engine #(
     if (rst) begin
       list_valid_reg <= 1'b0;
     end else begin
-      list_valid_reg <= snap_valid;
+      list_valid_reg <= snap_valid && !resync_load;
     end
   end
 
@@ -209,7 +210,7 @@ module msf_rank_engine #(
           if (rst) begin
             valid_reg <= 1'b0;
           end else begin
-            valid_reg <= in_valid;
+            valid_reg <= in_valid && !resync_load;
           end
         end
 
@@ -232,7 +233,7 @@ module msf_rank_engine #(
     end
   endgenerate
 
-  assign root_valid = gen_level[NUM_LEVELS].stage_valid;
+  assign root_valid = gen_level[NUM_LEVELS].stage_valid && !resync_load;
   assign root_seq   = gen_level[NUM_LEVELS].stage_seq;
   assign root_key   = gen_level[NUM_LEVELS].stage_key;
   assign root_ovf   = gen_level[NUM_LEVELS].stage_ovf[0];

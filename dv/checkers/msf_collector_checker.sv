@@ -9,6 +9,7 @@ module msf_collector_checker #(
 ) (
     input                            clk,
     input                            rst,
+    input                            resync_load,
     input [          NUM_SLOPES-1:0] s_offer_valid,
     input [                     7:0] s_offer_seq,
     input                            s_close_valid,
@@ -20,7 +21,8 @@ module msf_collector_checker #(
     input [        NUM_SEGMENTS-1:0] cand_valid,
     input [NUM_SEGMENTS*SLOPE_W-1:0] cand_slope,
     input [  NUM_SEGMENTS*BIN_W-1:0] cand_bin,
-    input                            cand_ovf_valid
+    input                            cand_ovf_valid,
+    input [                     7:0] tag_valid
 );
 
   // Input register, snapshot, lane lists, then one merge level a cycle with
@@ -54,7 +56,7 @@ module msf_collector_checker #(
 
   // Follow closes through the engine
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || resync_load) begin
       close_pipe_valid <= '0;
     end else begin
       close_pipe_valid <= {close_pipe_valid[LATENCY-1:1], s_close_valid};
@@ -126,7 +128,8 @@ module msf_collector_checker #(
   else $error("collector: close %0d after %0d", s_close_seq, close_last_reg);
 
   // One result per close, at a fixed latency
-  assert property (@(posedge clk) disable iff (rst) root_valid == close_pipe_valid[LATENCY])
+  assert property (@(posedge clk) disable iff (rst)
+      root_valid == (close_pipe_valid[LATENCY] && !resync_load))
   else $error("collector: result without its close");
 
   assert property (@(posedge clk) disable iff (rst)
@@ -148,6 +151,10 @@ module msf_collector_checker #(
       root_valid && root_ovf
   ))
   else $error("collector: overflow pulse without a result");
+
+  // A resync forgets every result
+  assert property (@(posedge clk) disable iff (rst) resync_load |=> tag_valid == '0)
+  else $error("collector: result kept over a resync");
 
   // Read data is packed from entry 0
   assert property (@(posedge clk) disable iff (rst) ((cand_valid + 1'b1) & cand_valid) == '0)
@@ -171,6 +178,7 @@ bind msf_collector msf_collector_checker #(
 ) u_collector_checker (
     .clk(clk),
     .rst(rst),
+    .resync_load(resync_load),
     .s_offer_valid(s_offer_valid),
     .s_offer_seq(s_offer_seq),
     .s_close_valid(s_close_valid),
@@ -182,5 +190,6 @@ bind msf_collector msf_collector_checker #(
     .cand_valid(cand_valid),
     .cand_slope(cand_slope),
     .cand_bin(cand_bin),
-    .cand_ovf_valid(cand_ovf_valid)
+    .cand_ovf_valid(cand_ovf_valid),
+    .tag_valid(tag_valid)
 );

@@ -8,13 +8,15 @@ module msf_fitter_checker #(
 ) (
     input logic                          clk,
     input logic                          rst,
+    input logic                          resync_load,
     input logic [      `MSF_PHASE_W-1:0] phase,
     input logic [        `MSF_SEQ_W-1:0] seq,
     input logic [        `MSF_SEQ_W-1:0] cand_rd_seq,
     input logic [        `MSF_SEQ_W-1:0] hb_rd_seq,
     input logic [      NUM_SEGMENTS-1:0] cand_valid,
     input logic                          coef_rd_valid,
-    input logic [  `MSF_SEG_COUNT_W-1:0] queue_left_reg,
+    input logic [  `MSF_SEG_COUNT_W-1:0] queue_left,
+    input logic                          give,
     input logic                          m_fit_valid,
     input logic [        `MSF_SEQ_W-1:0] m_fit_seq,
     input logic [  `MSF_SEG_COUNT_W-1:0] m_fit_count,
@@ -53,7 +55,7 @@ module msf_fitter_checker #(
 
   // Issue queue and coefficient reads
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (rst) int'(queue_left_reg) < NUM_SEGMENTS);
+  assert property (@(posedge clk) disable iff (rst) int'(queue_left) < NUM_SEGMENTS);
 
   a_coef_schedule :
   assert property (@(posedge clk) disable iff (rst)
@@ -68,8 +70,15 @@ module msf_fitter_checker #(
   assert property (@(posedge clk) disable iff (rst) m_fit_valid |=> !m_fit_valid);
 
   a_result_every_crossing :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || resync_load)
       m_fit_valid |-> ##XING_CYCLES m_fit_valid && m_fit_seq == last_fit_seq_reg + 1'b1);
+
+  // Every segment reaches the result of its own crossing
+  a_give_before_out :
+  assert property (@(posedge clk) disable iff (rst) give |-> int'(phase) < int'(RESULT_PHASE));
+
+  a_resync_phase :
+  assert property (@(posedge clk) disable iff (rst) resync_load |-> phase == `MSF_LAST_PHASE);
 
   // Result contents
   a_count_bound :
@@ -87,13 +96,15 @@ bind msf_fitter msf_fitter_checker #(
 ) u_fitter_checker (
     .clk           (clk),
     .rst           (rst),
+    .resync_load   (resync_load),
     .phase         (phase),
     .seq           (seq),
     .cand_rd_seq   (cand_rd_seq),
     .hb_rd_seq     (hb_rd_seq),
     .cand_valid    (cand_valid),
     .coef_rd_valid (coef_rd_valid),
-    .queue_left_reg(queue_left_reg),
+    .queue_left    (queue_left),
+    .give          (give),
     .m_fit_valid   (m_fit_valid),
     .m_fit_seq     (m_fit_seq),
     .m_fit_count   (m_fit_count),

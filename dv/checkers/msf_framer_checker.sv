@@ -8,30 +8,30 @@ module msf_framer_checker #(
     parameter LINK_W = 32,
     parameter FIT_SLOTS = 4
 ) (
-    input                            clk,
-    input                            rst,
-    input [        `MSF_PHASE_W-1:0] phase,
-    input [          `MSF_SEQ_W-1:0] seq,
-    input                            init_busy,
-    input                            s_fit_valid,
-    input [          `MSF_SEQ_W-1:0] s_fit_seq,
-    input [    `MSF_SEG_COUNT_W-1:0] s_fit_count,
-    input [           FIT_SLOTS-1:0] fit_valid,
-    input [           NUM_PORTS-1:0] late_valid,
-    input [NUM_PORTS*`MSF_SEQ_W-1:0] late_seq,
-    input                            queue_drop_valid,
-    input [          `MSF_SEQ_W-1:0] queue_drop_seq,
-    input                            hb_ovf_valid,
-    input [          `MSF_SEQ_W-1:0] hb_ovf_seq,
-    input                            cand_ovf_valid,
-    input [          `MSF_SEQ_W-1:0] cand_ovf_seq,
-    input                            clu_valid,
-    input [          `MSF_SEQ_W-1:0] clu_seq,
-    input                            table_err_valid,
-    input [          `MSF_SEQ_W-1:0] table_err_seq,
-    input                            cal_valid,
-    input [          `MSF_SEQ_W-1:0] cal_seq,
-    input [              LINK_W-1:0] m_link_data
+    input                                clk,
+    input                                rst,
+    input [            `MSF_PHASE_W-1:0] phase,
+    input [              `MSF_SEQ_W-1:0] seq,
+    input                                init_busy,
+    input                                s_fit_valid,
+    input [              `MSF_SEQ_W-1:0] s_fit_seq,
+    input [        `MSF_SEG_COUNT_W-1:0] s_fit_count,
+    input [               FIT_SLOTS-1:0] fit_valid,
+    input [               NUM_PORTS-1:0] late_valid,
+    input [    NUM_PORTS*`MSF_SEQ_W-1:0] late_seq,
+    input                                queue_drop_valid,
+    input [              `MSF_SEQ_W-1:0] queue_drop_seq,
+    input                                hb_ovf_valid,
+    input [              `MSF_SEQ_W-1:0] hb_ovf_seq,
+    input                                cand_ovf_valid,
+    input [              `MSF_SEQ_W-1:0] cand_ovf_seq,
+    input                                clu_valid,
+    input [              `MSF_SEQ_W-1:0] clu_seq,
+    input [               NUM_PORTS+1:0] table_err_valid,
+    input [(NUM_PORTS+2)*`MSF_SEQ_W-1:0] table_err_seq,
+    input                                cal_valid,
+    input [              `MSF_SEQ_W-1:0] cal_seq,
+    input [                  LINK_W-1:0] m_link_data
 );
 
   localparam SEQ_W = `MSF_SEQ_W;
@@ -100,10 +100,15 @@ module msf_framer_checker #(
   a_cluster_window :
   assert property (@(posedge clk) disable iff (rst) clu_valid |-> age(clu_seq) <= EVENT_AGE_MAX);
 
-  a_table_window :
-  assert property (@(posedge clk) disable iff (rst) table_err_valid |-> age(
-      table_err_seq
-  ) <= EVENT_AGE_MAX);
+  genvar source;
+  generate
+    for (source = 0; source < NUM_PORTS + 2; source++) begin : g_table
+      a_table_window :
+      assert property (@(posedge clk) disable iff (rst) table_err_valid[source] |-> age(
+          table_err_seq[source*SEQ_W+:SEQ_W]
+      ) <= EVENT_AGE_MAX);
+    end
+  endgenerate
 
   a_cal_window :
   assert property (@(posedge clk) disable iff (rst) cal_valid |-> age(cal_seq) <= EVENT_AGE_MAX);
@@ -123,7 +128,7 @@ bind msf_framer msf_framer_checker #(
     .s_fit_valid(s_fit_valid),
     .s_fit_seq(s_fit_seq),
     .s_fit_count(s_fit_count),
-    .fit_valid(fit_valid_reg),
+    .fit_valid(fit_valid),
     .late_valid(late_valid),
     .late_seq(late_seq),
     .queue_drop_valid(queue_drop_valid),

@@ -59,6 +59,7 @@ module tb_collector #(
   // Clock and design under test
   logic clk = 1'b0;
   logic rst = 1'b1;
+  logic resync_load;
   logic [NUM_SLOPES-1:0] offer_valid;
   logic [7:0] offer_seq;
   logic [NUM_SLOPES*BIN_W-1:0] offer_bin;
@@ -72,6 +73,7 @@ module tb_collector #(
   wire [K*BIN_W-1:0] cand_bin;
   wire cand_ovf_valid;
   wire [7:0] cand_ovf_seq;
+  wire vote_mismatch;
 
   always #5 clk = ~clk;
 
@@ -83,6 +85,7 @@ module tb_collector #(
   ) dut (
       .clk           (clk),
       .rst           (rst),
+      .resync_load   (resync_load),
       .s_offer_valid (offer_valid),
       .s_offer_seq   (offer_seq),
       .s_offer_bin   (offer_bin),
@@ -95,7 +98,8 @@ module tb_collector #(
       .cand_slope    (cand_slope),
       .cand_bin      (cand_bin),
       .cand_ovf_valid(cand_ovf_valid),
-      .cand_ovf_seq  (cand_ovf_seq)
+      .cand_ovf_seq  (cand_ovf_seq),
+      .vote_mismatch (vote_mismatch)
   );
 
   // Testbench state
@@ -127,6 +131,17 @@ module tb_collector #(
   int close_pct = 100;
   bit hold_closes = 1'b0;
   bit force_offer = 1'b0;
+  bit resync_request = 1'b0;
+  int flip_pct = 0;
+
+  // Resyncs and voted-bit upsets
+  int resyncs = 0;
+  int flips = 0;
+  int mismatches = 0;
+
+  always @(posedge clk) begin
+    if (!rst && vote_mismatch) mismatches++;
+  end
 
   // Read presented in the previous tick
   bit read_pending = 1'b0;
@@ -453,7 +468,57 @@ module tb_collector #(
     close_valid = 1'b0;
     close_seq = 8'($urandom);
     rd_seq = 8'($urandom);
+    resync_load = 1'b0;
   endtask
+
+  // Flip one bit of one copy of a result tag
+  task automatic flip_copy();
+    int bit_index;
+    case ($urandom_range(
+        0, 5
+    ))
+      0: begin
+        bit_index = $urandom_range(0, $bits(dut.u_tag_valid.u_copy_a.value_reg) - 1);
+        dut.u_tag_valid.u_copy_a.value_reg[bit_index] = ~dut.u_tag_valid.u_copy_a.value_reg[bit_index];
+      end
+      1: begin
+        bit_index = $urandom_range(0, $bits(dut.u_tag_valid.u_copy_b.value_reg) - 1);
+        dut.u_tag_valid.u_copy_b.value_reg[bit_index] = ~dut.u_tag_valid.u_copy_b.value_reg[bit_index];
+      end
+      2: begin
+        bit_index = $urandom_range(0, $bits(dut.u_tag_valid.u_copy_c.value_reg) - 1);
+        dut.u_tag_valid.u_copy_c.value_reg[bit_index] = ~dut.u_tag_valid.u_copy_c.value_reg[bit_index];
+      end
+      3: begin
+        bit_index = $urandom_range(0, $bits(dut.u_tag_seq.u_copy_a.value_reg) - 1);
+        dut.u_tag_seq.u_copy_a.value_reg[bit_index] = ~dut.u_tag_seq.u_copy_a.value_reg[bit_index];
+      end
+      4: begin
+        bit_index = $urandom_range(0, $bits(dut.u_tag_seq.u_copy_b.value_reg) - 1);
+        dut.u_tag_seq.u_copy_b.value_reg[bit_index] = ~dut.u_tag_seq.u_copy_b.value_reg[bit_index];
+      end
+      default: begin
+        bit_index = $urandom_range(0, $bits(dut.u_tag_seq.u_copy_c.value_reg) - 1);
+        dut.u_tag_seq.u_copy_c.value_reg[bit_index] = ~dut.u_tag_seq.u_copy_c.value_reg[bit_index];
+      end
+    endcase
+    flips++;
+  endtask
+
+  // Resync in this cycle and forget every crossing in flight
+  // The read planned in this cycle still sees the state before the resync.
+  function automatic void resync_model();
+    int due[$];
+    foreach (read_plan[tick_due]) due.push_back(read_plan[tick_due].id & 255);
+    read_plan.delete();
+    foreach (due[i]) force_reads.push_back(due[i]);
+    foreach (open_q[i]) force_reads.push_back(open_q[i].id & 255);
+    open_q.delete();
+    watch_q.delete();
+    for (int bank = 0; bank < BANKS; bank++) bank_closes[bank].delete();
+    resync_load = 1'b1;
+    resyncs++;
+  endfunction
 
   // Pick a read target when none is due
   function automatic int random_read_seq();
@@ -550,6 +615,12 @@ module tb_collector #(
       rd_seq = 8'(seq);
       plan_read(seq, null);
     end
+
+    if (resync_request) begin
+      resync_model();
+      resync_request = 1'b0;
+    end
+    if ($urandom_range(0, 99) < flip_pct) flip_copy();
   endtask
 
   // Hold reset with random inputs, then restart the model
@@ -580,6 +651,13 @@ module tb_collector #(
       read_seq_prev = int'(rd_seq);
       read_owner_prev = null;
     end
+  endtask
+
+  // Resync at the end of the next cycle, then offer in the first cycle after it
+  task automatic resync_dut();
+    resync_request = 1'b1;
+    tick();
+    force_offer = 1'b1;
   endtask
 
   function automatic bit offers_left();
@@ -775,15 +853,62 @@ module tb_collector #(
     drain();
     if (force_reads.size() != 0) fail("reads of unclosed crossings not issued");
     $display("directed: reads of unclosed crossings, %0d errors", errors);
+
+    // Resync with one crossing in the engine and one fully offered
+    begin
+      xing_c engine_x;
+      xing_c held_x;
+      xing_c after_held;
+      xing_c after_engine;
+      int full = (1 << NUM_LAYERS) - 1;
+      engine_x = new_xing(1, ORDER_RANDOM);
+      add_cell(engine_x, 20, 40, full, MAX_COUNT);
+      add_cell(engine_x, 22, 44, full, MAX_COUNT);
+      prepare(engine_x);
+      held_x = new_xing(1, ORDER_RANDOM);
+      add_cell(held_x, 24, 48, full, MAX_COUNT);
+      add_cell(held_x, 26, 52, full, MAX_COUNT);
+      prepare(held_x);
+      hold_closes = 1'b1;
+      while (pending_q.size() > 0 || offers_left()) tick();
+      repeat (BANK_SPACING) tick();
+      hold_closes = 1'b0;
+      close_pct   = 100;
+      while (engine_x.close_tick < 0) tick();
+      hold_closes = 1'b1;
+      resync_dut();
+      hold_closes = 1'b0;
+
+      // Reuse both banks with new cells
+      next_id += (BANKS + held_x.id - next_id % BANKS) % BANKS;
+      after_held = new_xing(1, ORDER_RANDOM);
+      add_cell(after_held, 5, 10, 'b0011, 2);
+      prepare(after_held);
+      expect_model(after_held, "resync held bank", '{5}, '{10});
+      next_id += (BANKS + engine_x.id - next_id % BANKS) % BANKS;
+      after_engine = new_xing(1, ORDER_RANDOM);
+      add_cell(after_engine, 7, 12, 'b0011, 2);
+      prepare(after_engine);
+      expect_model(after_engine, "resync engine bank", '{7}, '{12});
+      drain();
+      if (!after_held.read_done || !after_engine.read_done) fail("resync: banks not reused");
+      if (engine_x.read_done || held_x.read_done)
+        fail("resync: discarded crossing was read as due");
+    end
+    $display("directed: resync, %0d errors", errors);
   endtask
 
   // Random phases of traffic
   task automatic run_random(int crossings);
     int start_closes = closes;
     int reset_points[$];
+    int resync_points[$];
     int reports = 0;
     reset_points.push_back($urandom_range(crossings / 4, crossings / 2));
     reset_points.push_back($urandom_range(crossings / 2 + 1, 3 * crossings / 4));
+    resync_points.push_back($urandom_range(crossings / 8, crossings / 4 - 1));
+    resync_points.push_back($urandom_range(3 * crossings / 4 + 1, 7 * crossings / 8));
+    flip_pct = 2;
 
     while (closes - start_closes < crossings) begin
       int phase_ticks = $urandom_range(20, 200);
@@ -811,6 +936,13 @@ module tb_collector #(
           force_offer = 1'b1;
           force_reads.push_back(next_id & 255);
         end
+
+        // Resync in mid-traffic and offer in the first cycle after it
+        if (resync_points.size() > 0 && closes - start_closes >= resync_points[0]) begin
+          void'(resync_points.pop_front());
+          $display("random: resync after %0d crossings", closes - start_closes);
+          resync_dut();
+        end
         tick();
       end
 
@@ -821,6 +953,7 @@ module tb_collector #(
       end
     end
     hold_closes = 1'b0;
+    flip_pct = 0;
     drain();
   endtask
 
@@ -841,6 +974,10 @@ module tb_collector #(
     force_reads.push_back(next_id & 255);
     run_random(crossings);
 
+    repeat (2) @(negedge clk);
+    $display("summary: %0d resyncs, %0d voted bits flipped, %0d corrections", resyncs, flips,
+             mismatches);
+    if (flips == 0 || mismatches != flips) fail("corrections do not match the flipped bits");
     $display(
         "summary: %0d closes, %0d reads (%0d due, %0d with candidates), %0d overflows, %0d ghosts",
         closes, reads_checked, strict_reads, hit_reads, overflows, ghost_total);

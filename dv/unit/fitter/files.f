@@ -1,3 +1,8 @@
+rtl/msf_tmr_copy.v
+rtl/msf_tmr_reg.v
+rtl/msf_secded_enc.v
+rtl/msf_secded_dec.v
+dv/tb/msf_ecc_pkg.sv
 rtl/msf_fit_arith.v
 rtl/msf_fit_select.v
 rtl/msf_fitter.v

@@ -4,6 +4,8 @@
 
 module tb_fitter;
 
+  import msf_ecc_pkg::*;
+
   parameter NUM_LAYERS = 8;
   parameter NUM_STRIPS = 512;
   parameter NUM_SLOPES = 64;
@@ -18,6 +20,7 @@ module tb_fitter;
   localparam int SLOPE_W = $clog2(NUM_SLOPES);
   localparam int BIN_W = $clog2(NUM_BINS);
   localparam int OFFSET_W = CENT_W + 1;
+  localparam int OFFSET_CODE_W = OFFSET_W + OffsetCheckW;
   localparam int FIT_INT_W = CENT_W + 2;
   localparam int CHI2_W = (LINK_W == 32) ? 8 : 7;
   localparam int SEG_W = SLOPE_W + BIN_W + NUM_LAYERS + 2 + CHI2_W + 11 + FIT_INT_W;
@@ -87,7 +90,7 @@ module tb_fitter;
   logic [CENT_BITS-1:0] mdl_cent[MAX_XINGS];
 
   // Configuration
-  logic [2*NUM_LAYERS*NUM_SLOPES*OFFSET_W-1:0] offsets;
+  logic [2*NUM_LAYERS*NUM_SLOPES*OFFSET_CODE_W-1:0] offsets;
   logic [2*NUM_LAYERS*`MSF_Z_W-1:0] z_pos;
   logic [2*`MSF_ROAD_W-1:0] road_width;
   logic [2*`MSF_CFG4_W-1:0] min_layers;
@@ -146,7 +149,7 @@ module tb_fitter;
     if (fd == 0) fail_now({"cannot open ", path});
     for (int i = 0; i < MAX_CYCLES; i++) write_at[i] = -1;
     for (int i = 0; i < COEF_ROWS; i++) coef_mem[i] = '0;
-    for (int i = 0; i < 2 * NUM_LAYERS * NUM_SLOPES; i++) offsets[i*OFFSET_W+:OFFSET_W] = '0;
+    for (int i = 0; i < 2 * NUM_LAYERS * NUM_SLOPES; i++) offsets[i*OFFSET_CODE_W+:OFFSET_CODE_W] = '0;
     z_pos = '0;
     cur = -1;
     num_xings = 0;
@@ -176,7 +179,8 @@ module tb_fitter;
       end else if (tag == "O") begin
         count = $fscanf(fd, "%d %d %d %d", a, b, c, d);
         if (count != 4) fail_now("bad O record");
-        offsets[((a*NUM_LAYERS+b)*NUM_SLOPES+c)*OFFSET_W+:OFFSET_W] = OFFSET_W'(d);
+        offsets[((a*NUM_LAYERS+b)*NUM_SLOPES+c)*OFFSET_CODE_W+:OFFSET_CODE_W] = OFFSET_CODE_W'(
+            encode(MaxDataW'(OFFSET_W'(d)), OFFSET_W, OffsetCheckW));
       end else if (tag == "F") begin
         count = $fscanf(fd, "%d %d %h %h %h", a, b, word_c, word_b, word_a);
         if (count != 5) fail_now("bad F record");
@@ -273,6 +277,11 @@ module tb_fitter;
   logic coef_rd_bank;
   logic [NUM_LAYERS-1:0] coef_rd_mask;
   logic [`MSF_COEF_SET_W-1:0] coef_rd_data;
+  logic coef_rd_err = 1'b0;
+  logic table_err_valid;
+  logic [`MSF_SEQ_W-1:0] table_err_seq;
+  logic resync_load;
+  logic vote_mismatch;
   logic m_fit_valid;
   logic [`MSF_SEQ_W-1:0] m_fit_seq;
   logic [`MSF_SEG_COUNT_W-1:0] m_fit_count;
@@ -289,6 +298,7 @@ module tb_fitter;
   ) u_fitter (
       .clk           (clk),
       .rst           (rst),
+      .resync_load   (resync_load),
       .phase         (phase),
       .seq           (seq),
       .xing_bank     (xing_bank),
@@ -303,6 +313,7 @@ module tb_fitter;
       .coef_rd_bank  (coef_rd_bank),
       .coef_rd_mask  (coef_rd_mask),
       .coef_rd_data  (coef_rd_data),
+      .coef_rd_err   (coef_rd_err),
       .offsets       (offsets),
       .z_pos         (z_pos),
       .road_width    (road_width),
@@ -312,8 +323,66 @@ module tb_fitter;
       .m_fit_valid   (m_fit_valid),
       .m_fit_seq     (m_fit_seq),
       .m_fit_count   (m_fit_count),
-      .m_fit_segments(m_fit_segments)
+      .m_fit_segments(m_fit_segments),
+      .table_err_valid(table_err_valid),
+      .table_err_seq (table_err_seq),
+      .vote_mismatch (vote_mismatch)
   );
+
+  // Resync acting at the start of crossing resync_xing
+  int resync_xing = -1;
+  int resync_results = 0;
+
+  assign resync_load = !rst && resync_xing > 0 && xing == resync_xing - 1
+      && phase == `MSF_LAST_PHASE;
+
+  function automatic bit discarded(input int n);
+    return resync_xing > 0 && n >= resync_xing - `MSF_CYC_FIT / `MSF_XING_CYCLES && n < resync_xing;
+  endfunction
+
+  // Count corrected upsets
+  int flips = 0;
+  int mismatches = 0;
+
+  always @(posedge clk) begin
+    if (!rst && vote_mismatch) mismatches++;
+  end
+
+  // Flip one bit of one copy of a voted register
+  task automatic flip_copy(input int choice);
+    int bit_index;
+    @(negedge clk);
+    case (choice % 6)
+      0: begin
+        bit_index = $urandom_range(0, $bits(u_fitter.u_read.u_copy_a.value_reg) - 1);
+        u_fitter.u_read.u_copy_a.value_reg[bit_index] = ~u_fitter.u_read.u_copy_a.value_reg[bit_index];
+      end
+      1: begin
+        bit_index = $urandom_range(0, $bits(u_fitter.u_read.u_copy_b.value_reg) - 1);
+        u_fitter.u_read.u_copy_b.value_reg[bit_index] = ~u_fitter.u_read.u_copy_b.value_reg[bit_index];
+      end
+      2: begin
+        bit_index = $urandom_range(0, $bits(u_fitter.u_read.u_copy_c.value_reg) - 1);
+        u_fitter.u_read.u_copy_c.value_reg[bit_index] = ~u_fitter.u_read.u_copy_c.value_reg[bit_index];
+      end
+      3: begin
+        bit_index = $urandom_range(0, $bits(u_fitter.u_queue_left.u_copy_a.value_reg) - 1);
+        u_fitter.u_queue_left.u_copy_a.value_reg[bit_index] =
+            ~u_fitter.u_queue_left.u_copy_a.value_reg[bit_index];
+      end
+      4: begin
+        bit_index = $urandom_range(0, $bits(u_fitter.u_queue_left.u_copy_b.value_reg) - 1);
+        u_fitter.u_queue_left.u_copy_b.value_reg[bit_index] =
+            ~u_fitter.u_queue_left.u_copy_b.value_reg[bit_index];
+      end
+      default: begin
+        bit_index = $urandom_range(0, $bits(u_fitter.u_queue_left.u_copy_c.value_reg) - 1);
+        u_fitter.u_queue_left.u_copy_c.value_reg[bit_index] =
+            ~u_fitter.u_queue_left.u_copy_c.value_reg[bit_index];
+      end
+    endcase
+    flips++;
+  endtask
 
   // Collector result model, with noise in the unused slots
   always_ff @(posedge clk) begin
@@ -439,6 +508,9 @@ module tb_fitter;
         error($sformatf("result for crossing %0d before reset", n));
       end else if (n >= num_xings) begin
         if (m_fit_count != '0 || m_fit_segments != '0) error("segments after the last crossing");
+      end else if (discarded(n) && xing >= resync_xing) begin
+        resync_results++;
+        error($sformatf("result for crossing %0d discarded by the resync", n));
       end else begin
         if (seen[n]) error($sformatf("second result for crossing %0d", n));
         seen[n] = 1'b1;
@@ -501,12 +573,26 @@ module tb_fitter;
     rst <= 1'b0;
     if (first_results == 0) error("no result before the reset");
 
-    $display("tb_fitter: second pass, %0d crossings", num_xings);
-    repeat ((num_xings + `MSF_FRAME_DELAY) * `MSF_XING_CYCLES) @(posedge clk);
+    // Resync in mid-traffic and flip voted bits throughout
+    resync_xing = (2 * num_xings) / 3 + 1;
+    $display("tb_fitter: second pass, %0d crossings, resync at crossing %0d", num_xings,
+             resync_xing);
+    for (int cycle_left = (num_xings + `MSF_FRAME_DELAY) * `MSF_XING_CYCLES; cycle_left > 0;) begin
+      int gap = $urandom_range(3, 40);
+      if (gap > cycle_left) gap = cycle_left;
+      repeat (gap) @(posedge clk);
+      cycle_left -= gap;
+      if (cycle_left > 0) flip_copy($urandom);
+    end
+    repeat (2) @(posedge clk);
+    $display("tb_fitter: %0d voted bits flipped, %0d corrections reported", flips, mismatches);
+    if (mismatches != flips) error("corrections do not match the flipped bits");
 
     // Check completeness
     for (int n = 0; n < num_xings; n++) begin
-      if (!seen[n]) error($sformatf("no result for crossing %0d", n));
+      if (discarded(n)) begin
+        if (seen[n]) error($sformatf("crossing %0d was fitted across the resync", n));
+      end else if (!seen[n]) error($sformatf("no result for crossing %0d", n));
       if (ovf_seen[n] != num_ovf[n]) begin
         error($sformatf(
               "crossing %0d: %0d hit-buffer overflows, expected %0d", n, ovf_seen[n], num_ovf[n]));
