@@ -93,6 +93,11 @@ msf_timer
 The timer owns the phase, the sequence number, the BCID, the BCR count, the
 BCID history and the initialization state. All outputs are registers.
 
+With ``resync_load`` high in phase 8 of R - 1 the timer sets ``first_live`` to
+R, clears the live bit of every history entry it keeps and pushes crossing R
+as live. A ``resync_load`` during initialization is ignored, because it would
+move the first live crossing before crossing 64.
+
 =================  ===  ====  ====================================================
 Signal             Dir  W     Meaning
 =================  ===  ====  ====================================================
@@ -100,6 +105,7 @@ Signal             Dir  W     Meaning
 ``bcr_value``      in   12    from ``msf_config``
 ``bcr_load``       in   1     high in phase 8: next crossing loads ``bcr_value``
                               and increments the BCR count
+``resync_load``    in   1     high in phase 8: a resync acts next crossing
 ``phase``          out  4     0 to 8
 ``xing_start``     out  1     high in phase 0
 ``seq``            out  8     current crossing
@@ -110,7 +116,23 @@ Signal             Dir  W     Meaning
 ``history``        out  128   entry i (``[16*i +: 16]``) is crossing seq - i:
                               ``{live, bcr_count[2:0], bcid[11:0]}``, live
                               set for crossings from ``first_live`` on
+``vote_mismatch``  out  1     register, to ``VOTES_TIMER``
 =================  ===  ====  ====================================================
+
+Every register of the timer is voted.
+
+=================  =====  ==============================================
+Instance           Width  Content
+=================  =====  ==============================================
+``u_phase``        4      phase
+``u_xing_start``   1      phase 0 flag, reset to 1
+``u_seq``          8      sequence number
+``u_bcid``         12     BCID
+``u_bcr_count``    3      BCR count
+``u_init_busy``    1      initialization, reset to 1
+``u_first_live``   8      first live crossing, reset to 64
+``u_history``      128    BCID history
+=================  =====  ==============================================
 
 msf_config
 ~~~~~~~~~~
@@ -119,73 +141,190 @@ The configuration unit stores both banks of every banked register and table,
 the global registers, the epoch state and the per-crossing bank table. It is
 written and read over a byte bus with the addresses of the register map. Reset
 clears the flop tables. During initialization the unit writes every
-coefficient word of both banks to zero. Table readers are never stalled.
+coefficient word of both banks to zero, which is a valid codeword. Table
+readers are never stalled.
+
+The unit has three modules. ``msf_config`` holds the registers, the epoch
+state, the register bus and the bank copy control. ``msf_config_tables``
+(instance ``u_tables``) holds the strip masks and offsets in flops, and
+``msf_config_coef`` (instance ``u_coef``) holds the coefficient RAM with its
+copy and initialization.
 
 An accepted apply switches the bank of crossings from S on, counts the drain
 as 126 cycles from phase 0 of S and then copies the live bank into the freed
 one. The flop tables are copied in the first cycle of the copy on their own
 path, and the coefficient RAM one word per cycle in which the fitter and the
 register bus leave its read port free (at most 465 cycles in the large build
-with the fitter reading four cycles in nine). Only one register access is in
-progress at a time: a read finishes with ``reg_rd_done`` before the next
-access starts.
+with the fitter reading four cycles in nine). The copy moves whole codewords,
+so a word with a double error stays detectable in both banks. Only one
+register access is in progress at a time: a read finishes with
+``reg_rd_done`` before the next access starts.
 
-=====================  ===  =================  ==========================================
-Signal                 Dir  W                  Meaning
-=====================  ===  =================  ==========================================
-``init_busy``          in   1                  from the timer
-``xing_start``         in   1                  from the timer
-``seq``                in   8                  from the timer
-``reg_wr_valid``       in   1                  byte write
-``reg_rd_valid``       in   1                  byte read request
-``reg_addr``           in   16                 register address
-``reg_wr_data``        in   8                  write data
-``reg_rd_data``        out  8                  read data
-``reg_rd_done``        out  1                  read data valid, within 8 cycles of the request
-``apply_receive``      in   1                  an apply is received (refusal is judged here)
-``apply_load``         in   1                  high in phase 8: next crossing is S
-``resync_load``        in   1                  high in phase 8: a resync acts next crossing
-``apply_accepted_valid`` out 1                 counts ``APPLIES``
-``apply_refused_valid``  out 1                 counts ``APPLIES_REFUSED``
-``counters``           in   20 x 16            counter values for reads
-``xing_bank``          out  16                 bank of crossing ``seq[3:0] == j`` at bit j
-``xing_epoch``         out  16 x 4             epoch of crossing j
-``xing_epoch_first``   out  16                 crossing j is the first of its epoch
-``mask_rd_bank``       in   P                  per port
-``mask_rd_layer``      in   P x LAYER_W        per port
-``mask_rd_strip``      in   P x STRIP_W        per port
-``mask_rd_bit``        out  P                  mask bit, registered, next cycle
-``offsets``            out  2 x L x NS x OW    offset table, both banks
-``z_pos``              out  2 x L x 8          both banks
-``threshold``          out  2 x 4
-``cluster_width``      out  2 x 4
-``road_width``         out  2 x 8
-``min_layers``         out  2 x 4
-``qual_layers``        out  2 x 4
-``qual_chi2``          out  2 x 8
-``coef_rd_valid``      in   1                  coefficient read request
-``coef_rd_bank``       in   1
-``coef_rd_mask``       in   L
-``coef_rd_data``       out  120                ``{CC, CB, CA}``, registered, next cycle
-``orbit_length``       out  12
-``bcr_value``          out  12
-``cal_delay``          out  8
-``watchdog_margin``    out  8
-``scrub_enable``       out  1
-=====================  ===  =================  ==========================================
+A byte write to a mask word or an offset decodes the stored word, merges the
+byte and writes the encoded result in the same cycle. A register read decodes
+the word it reads.
+
+=========================  ===  =====================  ==============================================
+Signal                     Dir  W                      Meaning
+=========================  ===  =====================  ==============================================
+``init_busy``              in   1                      from the timer
+``xing_start``             in   1                      from the timer
+``seq``                    in   8                      from the timer
+``reg_wr_valid``           in   1                      byte write
+``reg_rd_valid``           in   1                      byte read request
+``reg_addr``               in   16                     register address
+``reg_wr_data``            in   8                      write data
+``reg_rd_data``            out  8                      read data
+``reg_rd_done``            out  1                      read data valid, within 8 cycles of the
+                                                       request
+``apply_receive``          in   1                      an apply is received (refusal is judged here)
+``apply_load``             in   1                      high in phase 8: next crossing is S
+``resync_load``            in   1                      high in phase 8: a resync acts next crossing
+``apply_accepted_valid``   out  1                      counts ``APPLIES``
+``apply_refused_valid``    out  1                      counts ``APPLIES_REFUSED``
+``counters``               in   32 x 16                counter values for reads
+``xing_bank``              out  16                     bank of crossing ``seq[3:0] == j`` at bit j
+``xing_epoch``             out  16 x 4                 epoch of crossing j
+``xing_epoch_first``       out  16                     crossing j is the first of its epoch
+``mask_rd_bank``           in   P                      per port
+``mask_rd_layer``          in   P x LAYER_W            per port
+``mask_rd_strip``          in   P x STRIP_W            per port
+``mask_rd_bit``            out  P                      corrected mask bit, registered, next cycle
+``mask_rd_err``            out  P                      the word read had a double error, with
+                                                       ``mask_rd_bit``
+``offsets``                out  2 x L x NS x (OW+6)    offset codewords, both banks
+``z_pos``                  out  2 x L x 8              both banks
+``threshold``              out  2 x 4
+``cluster_width``          out  2 x 4
+``road_width``             out  2 x 8
+``min_layers``             out  2 x 4
+``qual_layers``            out  2 x 4
+``qual_chi2``              out  2 x 8
+``coef_rd_valid``          in   1                      coefficient read request
+``coef_rd_bank``           in   1
+``coef_rd_mask``           in   L
+``coef_rd_data``           out  120                    corrected ``{CC, CB, CA}``, next cycle
+``coef_rd_err``            out  1                      the word read had a double error, with
+                                                       ``coef_rd_data``
+``orbit_length``           out  12
+``bcr_value``              out  12
+``cal_delay``              out  8
+``watchdog_margin``        out  8
+``scrub_enable``           out  1
+``ecc_corrected``          out  3                      words the scrub wrote back corrected, to
+                                                       ``ECC_CORRECTED``
+``ecc_uncorrectable``      out  1                      the scrub found a double error
+``vote_mismatch``          out  1                      registered OR of the voted registers
+=========================  ===  =====================  ==============================================
 
 Backdoor names. Tests that load tables without the register bus deposit into
-these arrays after initialization has ended:
+these arrays after initialization has ended, always as valid codewords:
 
-* ``mask_mem``: 32-bit words, word ``(b*NUM_LAYERS + l)*(NUM_STRIPS/32) +
-  s/32``, bit ``s%32``;
-* ``offset_mem``: ``OFFSET_W``-bit words, word ``(b*NUM_LAYERS +
-  l)*NUM_SLOPES + s``;
-* ``z_pos_reg``, ``threshold_reg``, ``cluster_width_reg``,
-  ``road_width_reg``, ``min_layers_reg``, ``qual_layers_reg``,
-  ``qual_chi2_reg``: the flat buses above;
-* ``u_coef_ram.mem``: 120-bit words ``{CC, CB, CA}``, word ``b*2^L + m``;
-* ``orbit_length_reg``, ``bcr_value_reg``: the global registers.
+* ``u_tables.mask_mem``: 39-bit codewords of 32-bit words, word
+  ``(b*NUM_LAYERS + l)*(NUM_STRIPS/32) + s/32``, bit ``s%32``;
+* ``u_tables.offset_mem``: ``OFFSET_W`` + 6-bit codewords, word
+  ``(b*NUM_LAYERS + l)*NUM_SLOPES + s``;
+* ``u_coef.u_coef_ram.mem``: 128-bit codewords of ``{CC, CB, CA}``, word
+  ``b*2^L + m``;
+* the voted registers listed under Protection, through all three copies.
+
+msf_i2c_target
+~~~~~~~~~~~~~~
+
+The I2C target turns bus transactions into byte accesses on the register bus
+of ``msf_config``. SCL and SDA enter through ``msf_sync``, the two-flop
+synchronizer wrapper, and then through one ``msf_i2c_filter`` each. A filter
+takes a new level after a number of consecutive samples that differ from its
+current level. SCL needs 19 samples, so a pulse shorter than 18 cycles never
+passes, whatever its phase against the clock. SDA needs 22, which keeps the
+filtered SDA three cycles behind the filtered SCL. A controller may change SDA
+right at the SCL falling edge (data hold time 0), and the extra delay keeps
+such a change from being taken for a start or stop condition. The filtered
+SCL edges follow the pin edges by 21 cycles.
+
+A start is a filtered SDA falling edge while the filtered SCL is high, and a
+stop is a rising edge. Bits are sampled at the filtered SCL rising edge, and a
+byte with its acknowledge takes nine rising edges. The transaction state moves
+on at the ninth falling edge, except that a wrong device address returns to
+idle at the eighth and a read byte that the controller does not acknowledge
+returns to idle at the ninth rising edge.
+
+==============  ================================================================
+State           Byte in progress
+==============  ================================================================
+``IDLE``        none, waits for a start
+``ADDRESS``     device address and direction
+``ACK_READ``    acknowledge of the device address of a read
+``ACK_WRITE``   acknowledge of the device address of a write
+``ADDR_HIGH``   high register address byte
+``ADDR_LOW``    low register address byte, which loads the register address
+``WRITE``       data byte to write
+``READ``        data byte to send
+==============  ================================================================
+
+The target changes SDA at one point of the SCL low period only, 90 cycles after
+the filtered falling edge, which is 112 cycles (about 310 ns) after the pin
+edge. This covers the 300 ns internal hold time that the I2C standard asks
+of a transmitter, and it keeps the data valid within the 450 ns that
+fast-plus allows. The value to drive is decided at the falling edge and held
+until then. If SCL rises before that point, the change is dropped, which can
+only happen when the controller cuts the low period below the standard
+minimum. At 1 MHz the low period is at least 180 cycles, so SDA is settled at
+least 68 cycles before SCL rises.
+
+A data byte is written one cycle after the filtered ninth rising edge, so
+``reg_wr_valid`` is high 22 cycles after the pin edge and the data is
+the received byte. The first byte of a read is fetched at the filtered eighth
+falling edge of the device address, and every later byte at the ninth rising
+edge of the previous byte when the controller acknowledges it. The byte is
+needed 90 cycles after the next filtered falling edge, and the SCL high time
+alone is 94 cycles at 1 MHz, so ``reg_rd_done`` within 8 cycles always comes
+in time. The target never reads ahead, and at most one access is in flight.
+The register address steps in the cycle after each access.
+
+The timeout counter restarts at every filtered SCL edge, start and stop, and
+counts while the state is not ``IDLE``. At 360,000 it returns the target to
+``IDLE``, releases SDA in the same cycle, whatever SCL does, and raises
+``timeout_valid`` for one cycle. While ``init_busy`` is high every register
+of the target is held at its reset value.
+
+=====================  ===  ==  ===================================================
+Signal                 Dir  W   Meaning
+=====================  ===  ==  ===================================================
+``init_busy``          in   1   from the timer, holds the target idle
+``i2c_scl``            in   1   pin
+``i2c_sda``            in   1   pin
+``i2c_sda_oe``         out  1   pin, voted register
+``i2c_addr``           in   7   strap pins, used without a synchronizer because
+                                they must not change while the block runs
+``reg_wr_valid``       out  1   byte write to ``msf_config``
+``reg_rd_valid``       out  1   byte read request
+``reg_addr``           out  16  register address
+``reg_wr_data``        out  8   write data
+``reg_rd_data``        in   8   read data
+``reg_rd_done``        in   1   read data valid
+``timeout_valid``      out  1   counts ``I2C_TIMEOUTS``
+``vote_mismatch``      out  1   register, to ``VOTES_I2C``
+=====================  ===  ==  ===================================================
+
+Every register of the target is voted except the two synchronizer stages. An
+upset there is a one-cycle pulse, which the filter removes. The voted registers
+are these.
+
+=================================  =====  ================================================
+Instance (under ``u_i2c_target``)  Width  Fields
+=================================  =====  ================================================
+``u_scl_filter.u_state``           8      sample count 5, level, rising edge, falling edge
+``u_sda_filter.u_state``           8      sample count 5, level, rising edge, falling edge
+``u_control``                      7      state 3, bit count 4
+``u_shift``                        8      received byte, write data or byte to send
+``u_address``                      24     staged high address byte 8, register address 16
+``u_drive``                        9      cycles to the SDA change 7, level to drive,
+                                          ``i2c_sda_oe``
+``u_timer``                        19     cycles since the last bus event
+``u_request``                      3      ``reg_wr_valid``, ``reg_rd_valid``,
+                                          ``timeout_valid``
+=================================  =====  ================================================
 
 msf_intake_port
 ~~~~~~~~~~~~~~~
@@ -196,7 +335,21 @@ the mask bit of its crossing's bank, builds clusters per layer and writes
 clusters and close markers into a 32-entry queue that takes up to three
 entries per cycle (two open clusters and the marker). Ready is a register,
 high when the queue has room for every hit that can still be in the pipeline
-plus one marker cycle.
+plus one marker cycle. The queue presents its head entry from a register that
+is loaded with the next entry when the head is popped, so the merge's pop
+decision in each cycle starts at flops instead of the array read.
+
+A mask read whose word has a double error returns ``mask_rd_err`` with the
+mask bit. The port uses the bit as read and, one cycle later, raises
+``table_err_valid`` with the crossing of the hit.
+
+With ``resync_load`` high in phase 8 of R - 1 the port clears its open
+clusters, its queue and the accepted hits in its pipeline, so the queue is
+empty and ready is high in phase 0 of R. A hit transferred up to that phase 8
+is still matched against the history of its transfer cycle, so a late or
+out-of-window hit is reported as usual and an accepted one is dropped. No
+marker of a crossing before R is written afterwards, because the timer clears
+the live bits of the history.
 
 Queue entry (``ENTRY_W`` bits):
 
@@ -233,7 +386,28 @@ Signal                 Dir  W               Meaning
 ``late_valid``         out  1               a hit dropped at lateness 7
 ``late_seq``           out  8               its crossing
 ``oow_valid``          out  1               a hit dropped as out of window
+``resync_load``        in   1               phase 8 of R - 1
+``mask_rd_err``        in   1               with ``mask_rd_bit``
+``table_err_valid``    out  1               register
+``table_err_seq``      out  8               crossing of the hit
+``vote_mismatch``      out  1               register, to ``VOTES_INTAKE``
 =====================  ===  ==============  ==========================================
+
+The queue's marker, sequence and bank fields carry the entry parity above.
+The capture, request and cluster stages hold one hit each and are not voted.
+The voted registers are these.
+
+=========================  ==============================  ======================================
+Instance                   Width                           Content
+=========================  ==============================  ======================================
+``gen_layer[i].u_open``    ``15 + 2*STRIP_W``              open cluster of layer i: valid,
+                                                           crossing, bank, first and last strip,
+                                                           width, room for one more strip
+``u_ready``                1                               ready
+``u_queue.u_wr_ptr``       5                               queue write pointer
+``u_queue.u_rd_ptr``       5                               queue read pointer
+``u_queue.u_level``        6                               queue level
+=========================  ==============================  ======================================
 
 msf_merge
 ~~~~~~~~~
@@ -254,6 +428,18 @@ has closed, so the forced close is in its output register in cycle 90. It keeps 
 cluster so popped is reported as a queue drop. An entry that fails its parity
 check is popped and reported. ``vote_stall`` high in cycle t leaves the output
 register of cycle t + 1 without a cluster. All outputs are registers.
+
+With ``resync_load`` high in phase 8 of R - 1 the merge takes ``seq`` (R - 1)
+as its closed-through number, clears the pending markers and leaves its output
+register empty in phase 0 of R. Whatever it pops in that cycle is discarded
+unreported, so neither a queue drop nor a forced close of a discarded crossing
+is counted.
+
+The voted registers are ``u_closed_through`` (8 bits, reset to 63),
+``u_pend`` (P x 9 bits, the pending-marker valid bits and crossings) and
+``u_robin`` (2 x ``PORT_W`` bits, the cluster and drop round-robin pointers).
+The output register is not voted or checked. An upset in its crossing or bank
+field moves one cluster into another crossing.
 
 =======================  ===  ==============  ==========================================
 Signal                   Dir  W               Meaning
@@ -278,6 +464,8 @@ Signal                   Dir  W               Meaning
 ``queue_drop_seq``       out  8
 ``forced_close_valid``   out  1
 ``parity_drop_valid``    out  1
+``resync_load``          in   1               phase 8 of R - 1
+``vote_mismatch``        out  1               register, to ``VOTES_MERGE``
 =======================  ===  ==============  ==========================================
 
 msf_voter
@@ -301,8 +489,27 @@ number, up to 16 ahead). It runs in cycles without a cluster. A credit counter
 gains one every four cycles, up to 64, and each sweep operation spends one.
 At a credit of 64 the voter raises ``vote_stall`` and sweeps in the freed
 cycle. So every word is visited at least once every 768 cycles, inside the
-limit of 1,024. During initialization every word of every lane is written to
-zero.
+limit of 1,024. The sweep does not run in the cycle that raises the stall, so
+the freed cycle still finds the credit at 64 and a vote cycle is given up only
+at the limit (DR-3). During initialization every word of every lane is written
+to zero.
+
+With ``resync_load`` high in phase 8 of R - 1 the voter drops the vote arriving
+in that cycle and the votes in its read and modify stages, and it takes ``seq``
+(R - 1) as its closed-through number. The write stage completes but offers
+nothing, and the close pipeline is emptied, so no offer or close leaves from
+phase 0 of R until the first cluster of R. Sweeps in flight complete, and the
+later sweeps clear the cells of the discarded crossings. A dropped vote clears
+its valid bit and inverts its parity bit in the same cycle, so the pipeline
+check still holds.
+
+The voted registers are ``u_visit_addr`` (``BIN_W`` bits, the sweep and
+initialization address), ``u_tick`` (2), ``u_credit`` (7), ``u_vote_stall``
+(1) and ``u_closed_through`` (8, reset to 63). The open-tag registers are
+recomputed from the voted closed-through number in every cycle. In each lane
+the valid, kind, address and bank fields of the read, modify and write stages
+are covered by one parity bit, and the cell tag and parity cover the stored
+words.
 
 A vote that leaves its cell with at least ``threshold`` distinct layers is
 offered. All offers of one cycle belong to the cluster of that cycle, so they
@@ -318,7 +525,7 @@ Signal                   Dir  W               Meaning
 ``s_close_valid``        in   1
 ``s_close_seq``          in   8
 ``vote_stall``           out  1               register
-``offsets``              in   2 x L x NS x OW
+``offsets``              in   —               codewords, as from ``msf_config``
 ``threshold``            in   2 x 4
 ``m_offer_valid``        out  NS
 ``m_offer_seq``          out  8
@@ -329,6 +536,12 @@ Signal                   Dir  W               Meaning
 ``m_close_seq``          out  8
 ``pipe_parity_valid``    out  1               write suppressed
 ``cell_parity_valid``    out  1               cell read with bad parity
+``table_err_valid``      out  1               register: a selected offset of the
+                                              cluster had a double error
+``table_err_seq``        out  8               crossing of that cluster
+``resync_load``          in   1               phase 8 of R - 1
+``seq``                  in   8               timer
+``vote_mismatch``        out  1               register, to ``VOTES_VOTER``
 =======================  ===  ==============  ==========================================
 
 msf_hitbuf
@@ -338,6 +551,12 @@ Sixteen crossing banks (``seq[3:0]``) of ``HB_SLOTS`` slots per layer hold
 the centroids of the merged clusters in arrival order. The fill counts of a
 bank are cleared in phase 0 of its crossing. A read returns every slot of
 every layer of one crossing, registered, one cycle after ``rd_seq``.
+
+A resync needs no action here. The last cluster of a discarded crossing is
+written from the merge output of phase 8 of R - 1, and the bank of every
+crossing from R on is cleared in its own phase 0, which comes later. The fill
+counts are not voted, because each belongs to one crossing and is cleared at
+its start, so an upset there corrupts only that crossing.
 
 =======================  ===  ======================  ==================================
 Signal                   Dir  W                       Meaning
@@ -363,9 +582,24 @@ writes the best K with their crossing into an 8-entry result buffer indexed by
 ``seq[2:0]``. A read of a crossing whose entry holds another crossing returns
 no candidates.
 
+With ``resync_load`` high in phase 8 of R - 1 the collector drops the offers
+and the close arriving in that cycle, frees every slot of every lane, clears
+the valid bit of every engine stage and forgets every result buffer entry.
+Results of crossings before R are therefore never returned, and no overflow
+of a discarded crossing is reported.
+
+The voted registers are ``u_tag_valid`` (8 bits, one per result entry) and
+``u_tag_seq`` (8 x 8, the crossing held by each entry). The slot valid bits
+and contents, the snapshot and the engine pipeline are not voted. Each slot
+belongs to the crossing of its bank and is freed by that crossing's close,
+which always comes, normally or forced, so an upset there corrupts at most
+that crossing. The engine holds no queue, because it accepts a snapshot in
+every cycle.
+
 =======================  ===  ==============  ==========================================
 Signal                   Dir  W               Meaning
 =======================  ===  ==============  ==========================================
+``resync_load``          in   1               phase 8 of R - 1
 ``s_offer_*``            in   —               voter output
 ``s_close_valid``        in   1
 ``s_close_seq``          in   8
@@ -376,6 +610,7 @@ Signal                   Dir  W               Meaning
 ``cand_bin``             out  K x BIN_W
 ``cand_ovf_valid``       out  1               more than K survivors
 ``cand_ovf_seq``         out  8
+``vote_mismatch``        out  1               register, to ``VOTES_COLLECTOR``
 =======================  ===  ==============  ==========================================
 
 msf_fitter
@@ -387,22 +622,46 @@ each it selects the offsets of all layers for the candidate's slope and bank,
 chooses the nearest hit per layer within the road with comparators over all
 slots, forms the sums, reads the coefficients of the chosen mask and applies
 the fit arithmetic of the interface specification in a multiplier pipeline.
-The result of n is presented in one cycle, at cycle 122 at the latest.
+Segments are appended to the result in candidate order, and the result of n
+is presented in phase 5 of crossing n + 13 (cycle 122), with ``m_fit_seq``
+taken from the timer as ``seq`` - 13. The last segment of the large build
+reaches the result in phase 3, so the pipeline has one cycle to spare.
+Presenting the result at a fixed phase keeps an upset in the pipeline valid or
+sideband bits from suppressing a result or moving it to another crossing.
 
-=======================  ===  ==============  ==========================================
-Signal                   Dir  W               Meaning
-=======================  ===  ==============  ==========================================
-``phase``, ``seq``       in   4, 8            timer
-``xing_bank``            in   16              config
+Every pipeline stage holds at most two wide carry propagate adds in series.
+The per-layer sums of values, weighted values and squared residuals (up to
+eight terms) and the five-term digit sums of ``msf_fit_arith`` go through
+carry-save compressors and a single carry propagate add. The two remaining
+product stages add one shifted digit each, which leaves 51 and 37 bits of
+carry propagation.
+
+A warm-up count restarts at reset and at a resync. The fitter reads live
+candidates once it has counted 11 crossings and presents results once it has
+counted 13, so no result leaves for a crossing before the first live one.
+With ``resync_load`` the fitter also empties its candidate queue and the valid
+bits of its pipeline and clears the result being gathered.
+
+The voted registers are ``u_read`` (14 bits: warm-up count 4, live read 1,
+read crossing 8, read bank 1) and ``u_queue_left`` (3, candidates left to
+issue). The candidate queue contents, the pipeline and the result being
+gathered belong to one crossing and are not voted.
+
+=======================  ===  ================  ==========================================
+Signal                   Dir  W                 Meaning
+=======================  ===  ================  ==========================================
+``phase``, ``seq``       in   4, 8              timer
+``xing_bank``            in   16                config
 ``cand_rd_seq``          out  8
-``cand_*``               in   —               collector
+``cand_*``               in   —                 collector
 ``hb_rd_seq``            out  8
-``hb_rd_*``              in   —               hit buffer
+``hb_rd_*``              in   —                 hit buffer
 ``coef_rd_valid``        out  1
 ``coef_rd_bank``         out  1
 ``coef_rd_mask``         out  L
 ``coef_rd_data``         in   120
-``offsets``              in   2 x L x NS x OW
+``coef_rd_err``          in   1                 with ``coef_rd_data``
+``offsets``              in   —                 codewords, as from ``msf_config``
 ``z_pos``                in   2 x L x 8
 ``road_width``           in   2 x 8
 ``min_layers``           in   2 x 4
@@ -411,8 +670,14 @@ Signal                   Dir  W               Meaning
 ``m_fit_valid``          out  1
 ``m_fit_seq``            out  8
 ``m_fit_count``          out  3
-``m_fit_segments``       out  K x SEG_W      segment i at ``[i*SEG_W +: SEG_W]``
-=======================  ===  ==============  ==========================================
+``m_fit_segments``       out  K x SEG_W      s  egment i at ``[i*SEG_W +: SEG_W]``
+``resync_load``          in   1                 phase 8 of R - 1
+``table_err_valid``      out  1                 register: an offset or the coefficient
+                                                set of a candidate had a double error,
+                                                four cycles after the candidate is taken
+``table_err_seq``        out  8                 crossing of that candidate
+``vote_mismatch``        out  1                 register, to ``VOTES_FITTER``
+=======================  ===  ================  ==========================================
 
 msf_framer
 ~~~~~~~~~~
@@ -422,12 +687,35 @@ cluster count, cleared in phase 0 of the crossing, and the fit result in a
 4-entry buffer. In phase 0 of crossing m it starts the frame of m - 14. The
 frame is an alignment frame while initialization runs and for the 14
 crossings after it ends. The CRC is computed over the assembled frame before
-the first word leaves.
+the first word leaves. The table-error reports of all P + 2 sources and the
+calibration report each set their flag in the crossing they name, when that
+crossing's frame is still to be built.
+
+In phase 0 the framer raises ``slot_missing_valid`` for one cycle when the
+frame starting then is not an alignment frame and no fit result of its
+crossing had reached the buffer when the frame was built in phase 7. That
+frame is sent with a segment count of zero and the flags and status of its
+crossing.
+
+With ``resync_load`` high in phase 8 of R - 1 the framer reloads its alignment
+count with 14 and empties the fit buffer. The next frame was already built in
+phase 7, so the word sent in phase 0 of R is taken from the alignment pattern
+directly, and the frames of crossings R to R + 13 are alignment frames. The
+crossing table needs no action, because each entry is cleared when its
+crossing starts.
+
+The voted registers are ``u_align`` (5 bits: alignment frame 1, alignment
+count 4), ``u_fit_valid`` (4) and ``u_fit_seq`` (4 x 8, the crossing held by
+each fit entry). The crossing table, the fit entries' segments and the frame
+and link registers are not voted, because each belongs to one crossing.
 
 =======================  ===  ==============  ==========================================
 Signal                   Dir  W               Meaning
 =======================  ===  ==============  ==========================================
-``phase``, ``xing_start``, ``seq``, ``bcid``, ``init_busy``  in  timer
+``phase``, ``seq``       in   4, 8            timer
+``xing_start``           in   1               timer
+``bcid``                 in   12              timer
+``init_busy``            in   1               timer
 ``xing_epoch``           in   16 x 4          config
 ``xing_epoch_first``     in   16              config
 ``s_fit_*``              in   —               fitter
@@ -441,10 +729,13 @@ Signal                   Dir  W               Meaning
 ``cand_ovf_seq``         in   8
 ``clu_valid``            in   1               merge output, counts the status
 ``clu_seq``              in   8
-``table_err_valid``      in   1
-``table_err_seq``        in   8
-``cal_valid``            in   1
+``table_err_valid``      in   P + 2           ports 0 to P - 1, voter, fitter
+``table_err_seq``        in   (P + 2) x 8
+``cal_valid``            in   1               sets the CAL flag of ``cal_seq``
 ``cal_seq``              in   8
+``resync_load``          in   1               phase 8 of R - 1
+``slot_missing_valid``   out  1               register, phase 0
+``vote_mismatch``        out  1               register, to ``VOTES_FRAMER``
 ``m_link_data``          out  LINK_W          register
 =======================  ===  ==============  ==========================================
 
@@ -456,6 +747,119 @@ Thirty-two saturating 16-bit counters, index as in ``rtl/msf_defs.vh``. Input
 ``counters`` (index i at ``[16*i +: 16]``) also appears as the wire
 ``counters`` in ``msf_top``, which tests read directly until the register bus
 is reachable from the pins.
+
+msf_fcmd
+~~~~~~~~
+
+The decoder takes the port without an input register. In the transfer cycle
+it forms the syndrome and parity of ``s_fcmd_data``, corrects a single error in
+a data bit and judges the command. A transfer outside initialization is the
+first of its crossing unless an earlier one was taken since phase 0. The first command
+with no double error and an assigned code is accepted into the pending slot of
+the crossing. In phase 8 the pending slot moves to the scheduled slot, so the
+scheduled slot holds the command of crossing k throughout crossing k + 1. The
+actions of the scheduled command are raised in phase 8 of k + 1, and an orbit
+mark is checked against ``bcid`` in phase 0 of k + 2.
+
+The calibration delay is read in phase 8 of k + 1. A delay of zero pulses in
+phase 0 of k + 2. Otherwise the pulse waits with a count of the remaining
+crossing starts, and a pulse that falls due in the same phase 0 as a new
+command with a delay of zero is sent once. Counter events leave as registered
+pulses one or two cycles after their cause. ``dropped_count`` is 2 in a cycle
+in which a decode drop and a calibration drop meet.
+
+=======================  ===  ====  =============================================
+Signal                   Dir  W     Meaning
+=======================  ===  ====  =============================================
+``s_fcmd_valid``         in   1     top-level port
+``s_fcmd_data``          in   8     top-level port
+``phase``                in   4     timer
+``xing_start``           in   1     timer
+``seq``                  in   8     timer
+``bcid``                 in   12    timer
+``init_busy``            in   1     timer
+``cal_delay``            in   8     from ``msf_config``
+``bcr_load``             out  1     register, phase 8
+``apply_receive``        out  1     register, cycle after the transfer
+``apply_load``           out  1     register, phase 8
+``fcmd_resync_load``     out  1     register, phase 8, counts ``RESYNCS``
+``cal_pulse``            out  1     register, the top-level pin
+``cal_valid``            out  1     register, equal to ``cal_pulse``
+``cal_seq``              out  8     register, crossing of the pulse
+``corrected_valid``      out  1     counts ``FCMD_CORRECTED``
+``dropped_count``        out  2     counts ``FCMD_DROPPED``
+``orbit_valid``          out  1     counts ``ORBITS``, phase 1
+``orbit_error_valid``    out  1     counts ``ORBIT_ERRORS``, phase 1
+``vote_mismatch``        out  1     register, to ``VOTES_FCMD``
+=======================  ===  ====  =============================================
+
+Every register of the decoder is voted, including the event and output
+registers, because a spurious action would discard or move many crossings.
+
+=================  =====  ==============================================
+Instance           Width  Content
+=================  =====  ==============================================
+``u_taken``        1      a command was transferred in this crossing
+``u_slots``        10     scheduled and pending slots, each valid and code
+``u_action``       5      phase 8 actions and the orbit check
+``u_event``        6      counter events and ``apply_receive``
+``u_cal_wait``     9      pending pulse and its remaining crossings
+``u_cal_pulse``    1      calibration pulse
+``u_cal_seq``      8      crossing of the pulse
+=================  =====  ==============================================
+
+msf_watchdog
+~~~~~~~~~~~~
+
+The watchdog follows the lag, the number of crossings from the closed-through
+number to the current crossing. Because a margin of up to 255 crossings lets
+the lag pass 127, the lag is not taken from the 8-bit difference of ``seq``
+and ``closed_through``. It is a 9-bit count that gains one at every crossing
+start and loses the advance of ``closed_through`` in each cycle, saturating at
+511. During initialization and in the two cycles after a ``resync_load`` it is
+loaded from the 8-bit difference instead, because the merge moves
+``closed_through`` to R - 1 then, which can be a step of more than 255 after a
+long stall. A crossing c - 10 - M is open exactly when the lag in phase 0 of c
+exceeds 10 + M, and no separate live check is needed, because the merge never
+holds a closed-through number before ``first_live - 1``.
+
+The framer reports a frame without its fit result in phase 0 of the crossing
+the frame starts in. The watchdog keeps that report for the check in the next
+phase 0, and a ``resync_load`` in between clears it, because the frame's
+crossing is then no longer live. A stall found in phase 0 of c raises
+``watchdog_resync_load`` in phase 8 of c.
+
+Note that the lag is exact only while ``closed_through`` moves by less than
+256 in one cycle outside a resync. A merge that holds its closed-through number
+for more than 511 crossings while the watchdog is disabled leaves a saturated
+lag, which still reports a stall once the watchdog is enabled.
+
+=========================  ===  ====  =============================================
+Signal                     Dir  W     Meaning
+=========================  ===  ====  =============================================
+``phase``                  in   4     timer
+``xing_start``             in   1     timer
+``seq``                    in   8     timer
+``init_busy``              in   1     timer
+``closed_through``         in   8     from the merge
+``slot_missing_valid``     in   1     from the framer, phase 0
+``resync_load``            in   1     resync of either source
+``watchdog_margin``        in   8     from ``msf_config``, 0 disables
+``watchdog_resync_load``   out  1     register, phase 8, counts
+                                      ``WATCHDOG_RESYNCS``
+``vote_mismatch``          out  1     register, ORed with the decoder's into
+                                      ``VOTES_FCMD``
+=========================  ===  ====  =============================================
+
+=====================  =====  ==============================================
+Instance               Width  Content
+=====================  =====  ==============================================
+``u_lag``              9      lag in crossings, reset to 1
+``u_closed_prev``      8      ``closed_through`` of the last cycle
+``u_rebase``           2      cycles after a resync
+``u_stall``            2      stall found, frame report kept
+``u_resync``           1      resync request
+=====================  =====  ==============================================
 
 Memories
 --------
@@ -475,25 +879,25 @@ Every action on the crossing counters, the epoch or the datapath is signalled
 in phase 8 of the crossing before the one it acts in, so that every unit
 switches on the same crossing boundary.
 
-=======================  ===  ====  =============================================
-Signal                   Dir  W     Meaning
-=======================  ===  ====  =============================================
-``bcr_load``             out  1     ``msf_fcmd`` to the timer, phase 8
-``apply_receive``        out  1     ``msf_fcmd`` to ``msf_config``, one cycle after
-                                    the transfer of a correct or corrected apply
-``apply_load``           out  1     ``msf_fcmd`` to ``msf_config``, phase 8
-``fcmd_resync_load``     out  1     ``msf_fcmd``, phase 8
-``watchdog_resync_load`` out  1     ``msf_watchdog``, phase 8
-``resync_load``          —    1     OR of the two above in ``msf_top``, to the
-                                    timer, intake ports, merge, voter,
-                                    collector, fitter, framer and configuration
-``cal_valid``            out  1     ``msf_fcmd`` to the framer, phase 0 of the
-                                    pulsed crossing
-``cal_seq``              out  8     its crossing
-``slot_missing_valid``   out  1     framer to watchdog, phase 0: the frame
-                                    started now is for a live crossing with no
-                                    fit result
-=======================  ===  ====  =============================================
+========================  ===  ====  =============================================
+Signal                    Dir  W     Meaning
+========================  ===  ====  =============================================
+``bcr_load``              out  1     ``msf_fcmd`` to the timer, phase 8
+``apply_receive``         out  1     ``msf_fcmd`` to ``msf_config``, one cycle after
+                                     the transfer of a correct or corrected apply
+``apply_load``            out  1     ``msf_fcmd`` to ``msf_config``, phase 8
+``fcmd_resync_load``      out  1     ``msf_fcmd``, phase 8
+``watchdog_resync_load``  out  1     ``msf_watchdog``, phase 8
+``resync_load``           —    1     OR of the two above in ``msf_top``, to the
+                                     timer, intake ports, merge, voter,
+                                     collector, fitter, framer and configuration
+``cal_valid``             out  1     ``msf_fcmd`` to the framer, phase 0 of the
+                                     pulsed crossing
+``cal_seq``               out  8     its crossing
+``slot_missing_valid``    out  1     framer to watchdog, phase 0: the frame
+                                     started now is for a live crossing with no
+                                     fit result
+========================  ===  ====  =============================================
 
 A unit that sees ``resync_load`` removes, by the start of the next crossing
 R, everything it holds of crossings before R that could still reach a later
@@ -557,6 +961,87 @@ table-error reports of the P intake ports, the voter and the fitter on
 The scrub reads one word of each table per cycle in which the table's reader
 leaves the port free, decodes it and writes back a corrected word. It never
 takes a cycle from a datapath read, a register access or the bank copy.
+``SCRUB`` bit 0 enables it. The flop tables have a read path of their own for
+the scrub, which reads in every cycle without a write to its table and writes
+back in the next cycle. The coefficient scrub reads in cycles without a
+fitter read, a register read, a RAM write or a running copy, and writes back
+two cycles later. A write to the table between the read and the write-back
+drops the write-back, and the scrub reads that word again. Only a word with a
+single error is written back and counted in ``ECC_CORRECTED``. A word with a
+double error is left as it is and counted in ``ECC_UNCORRECTABLE`` on every
+pass. The pass times below assume no register writes. The copy pauses the
+coefficient scrub for up to 520 cycles.
+
+=================  ==============  =====================  =====================
+Table              Words           Large build            Small build
+=================  ==============  =====================  =====================
+Strip masks        2 x L x S/32    256 cycles             64 cycles
+Offsets            2 x L x NS      1,024 cycles           256 cycles
+Coefficients       2 x 2^L         922 cycles (5 in 9     42 cycles (7 in 9
+                                   cycles free)           cycles free)
+=================  ==============  =====================  =====================
+
+The ECC-protected arrays are the following.
+
+=======================================  ========================  =======================
+Array (backdoor path under ``msf_top``)  Codeword                  Words (large, small)
+=======================================  ========================  =======================
+``u_config.u_tables.mask_mem``           39 bits (32 + 7)          256, 64
+``u_config.u_tables.offset_mem``         ``OFFSET_W`` + 6 bits     1,024, 256
+``u_config.u_coef.u_coef_ram.mem``       128 bits (120 + 8)        512, 32
+=======================================  ========================  =======================
+
+The voted registers of ``msf_config`` and ``msf_counters`` are the following,
+each an ``msf_tmr_reg`` instance. Widths are for the large build, with the
+small build in parentheses where it differs. Fields are listed from the most
+significant end.
+
+============================================  ========  ==================================================
+Instance (under ``msf_top``)                  Width     Fields
+============================================  ========  ==================================================
+``u_config.u_request``                        26        write, read, address, data of the bus request
+``u_config.u_post``                           25        posted write valid, address, data
+``u_config.u_z_pos``                          128 (64)  ``z_pos`` of both banks
+``u_config.u_threshold``                      8         ``threshold``
+``u_config.u_cluster_width``                  8         ``cluster_width``
+``u_config.u_road_width``                     16        ``road_width``
+``u_config.u_min_layers``                     8         ``min_layers``
+``u_config.u_qual_layers``                    8         ``qual_layers``
+``u_config.u_qual_chi2``                      16        ``qual_chi2``
+``u_config.u_orbit_length``                   12        ``ORBIT_LENGTH``
+``u_config.u_bcr_value``                      12        ``BCR_VALUE``
+``u_config.u_cal_delay``                      8         ``CAL_DELAY``
+``u_config.u_watchdog``                       8         ``WATCHDOG``
+``u_config.u_scrub``                          1         ``SCRUB``
+``u_config.u_refused``                        2         ``ORBIT_REFUSED``, ``APPLY_REFUSED``
+``u_config.u_stages``                         16        staged low bytes of ``ORBIT_LENGTH``,
+                                                        ``BCR_VALUE``
+``u_config.u_coef_stage``                     112       ``COEF`` bytes 0 to 13
+``u_config.u_read``                           43 (39)   read state, reply kind, byte, coefficient
+                                                        address, held value, read data, done
+``u_config.u_capture``                        120       read capture
+``u_config.u_epoch``                          22        live bank, epoch, apply received, apply
+                                                        armed, first of epoch, drain, drain cycles
+                                                        left, copy, copy start
+``u_config.u_xing_table``                     96        ``xing_bank``, ``xing_epoch``,
+                                                        ``xing_epoch_first``
+``u_config.u_report``                         6         apply accepted, apply refused,
+                                                        ``ecc_corrected``, ``ecc_uncorrectable``
+``u_config.u_tables.u_mask_scrub_ptr``        8 (6)     mask scrub pointer
+``u_config.u_tables.u_mask_scrub_stage``      9 (7)     mask scrub valid, word
+``u_config.u_tables.u_offset_scrub_ptr``      10 (8)    offset scrub pointer
+``u_config.u_tables.u_offset_scrub_stage``    11 (9)    offset scrub valid, word
+``u_config.u_coef.u_init``                    10 (6)    initialization done, address
+``u_config.u_coef.u_copy``                    27 (15)   copy index, read valid, write valid, read
+                                                        mask, write mask
+``u_config.u_coef.u_scrub``                   29 (17)   scrub pointer, read valid, read word,
+                                                        write-back valid, write-back word
+``u_counters.u_count``                        512       the 32 counters
+============================================  ========  ==================================================
+
+The codewords held between a table read and its write (the scrub words and
+the copied coefficient word) and the mask read outputs are not voted, because
+an upset there is caught by the code or touches one crossing.
 
 Formal proofs use a third parameter set: 4 layers of 32 strips, 2 ports, 4
 slopes, 8 intercepts, 2 segments and a 16-bit link word.

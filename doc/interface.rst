@@ -453,25 +453,25 @@ Register or table              Offset            Bytes  Reset  Content
 Global registers
 ~~~~~~~~~~~~~~~~
 
-=====================  =======  =====  =====  ===============================================
-Register               Address  Bytes  Reset  Content
-=====================  =======  =====  =====  ===============================================
-``ID``                 0x8000   2      0x5346 read only
-``BUILD``              0x8002   1      0/1    read only, 0 large, 1 small
-``ORBIT_LENGTH``       0x8004   2      3564   12 bits; a write below 16 is refused and
-                                              sets ``STATUS.ORBIT_REFUSED``
-``BCR_VALUE``          0x8006   2      0      12 bits, BCID loaded by crossing reset
-``CAL_DELAY``          0x8008   1      0      crossings from the command to the pulse
-``WATCHDOG``           0x8009   1      0      watchdog margin in crossings, 0 disables
-``SCRUB``              0x800A   1      1      bit 0 enables the table scrub
-``STATUS``             0x8010   1      0      read only: bit 0 live bank, bit 1 drain,
-                                              bit 2 copy, bit 3 initialization,
-                                              bit 4 ``ORBIT_REFUSED``, bit 5
-                                              ``APPLY_REFUSED`` (both cleared by
-                                              reading)
-``EPOCH``              0x8011   1      0      read only, epoch number (8 bits,
-                                              wrapping)
-=====================  =======  =====  =====  ===============================================
+=====================  =======  =====  ======  ===============================================
+Register               Address  Bytes  Reset   Content
+=====================  =======  =====  ======  ===============================================
+``ID``                 0x8000   2      0x5346  read only
+``BUILD``              0x8002   1      0/1     read only, 0 large, 1 small
+``ORBIT_LENGTH``       0x8004   2      3564    12 bits; a write below 16 is refused and
+                                               sets ``STATUS.ORBIT_REFUSED``
+``BCR_VALUE``          0x8006   2      0       12 bits, BCID loaded by crossing reset
+``CAL_DELAY``          0x8008   1      0       crossings from the command to the pulse
+``WATCHDOG``           0x8009   1      0       watchdog margin in crossings, 0 disables
+``SCRUB``              0x800A   1      1       bit 0 enables the table scrub
+``STATUS``             0x8010   1      0       read only: bit 0 live bank, bit 1 drain,
+                                               bit 2 copy, bit 3 initialization,
+                                               bit 4 ``ORBIT_REFUSED``, bit 5
+                                               ``APPLY_REFUSED`` (both cleared by
+                                               reading)
+``EPOCH``              0x8011   1      0       read only, epoch number (8 bits,
+                                               wrapping)
+=====================  =======  =====  ======  ===============================================
 
 Counters
 ~~~~~~~~
@@ -531,7 +531,10 @@ counting it, and a register write or bank copy that rewrites a word replaces
 it without counting. ``ECC_UNCORRECTABLE`` counts cycles in which the scrub or
 a datapath read found a word with a double-bit error. A datapath read that
 finds one also sets the TABLE flag of the crossing it reads for. The scrub
-leaves such a word as it is.
+leaves such a word as it is. A register read of a table word returns the
+corrected value and counts nothing. A byte write to a strip mask word or an
+offset that holds a double error makes the word valid again, with its other
+bytes as they were decoded, so you must rewrite every byte of such a word.
 
 Fast commands
 -------------
@@ -548,6 +551,11 @@ Bits 1 to 7 follow the Hamming positions: c[1] = d0 ^ d1 ^ d3, c[2] = d0 ^ d2
 c[0] makes the parity of all eight bits even. A single-bit error is corrected
 and counted in ``FCMD_CORRECTED``. A double-bit error, an unassigned code and
 a second command in one crossing are dropped and counted in ``FCMD_DROPPED``.
+A later command in a crossing is not decoded, so it never counts in
+``FCMD_CORRECTED``. A first command with a single-bit error whose corrected
+code is unassigned counts in both counters.
+A corrected codeword whose code is unassigned counts in both counters. A
+second command counts only as dropped, whatever its own bit errors.
 
 ====  ==================  ===================================================
 Code  Command             Action at the start of crossing k + 2
@@ -566,9 +574,13 @@ Code  Command             Action at the start of crossing k + 2
 
 Only one calibration pulse can be pending. A calibration command that acts
 while an earlier pulse has not yet been sent is dropped and counted in
-``FCMD_DROPPED`` in the cycle it acts. A resync does not cancel a pending
-pulse. The orbit mark compares the BCID of crossing k + 2, after any crossing
-reset acting in that crossing.
+``FCMD_DROPPED`` in the cycle it acts. A pulse leaves at the start of its
+crossing, before a command acting in that crossing is judged, so a command that
+acts in the crossing of the pending pulse is taken. If its own pulse falls in
+the same crossing (``CAL_DELAY`` lowered to 0 in between), one pulse is sent.
+The delay is the value of ``CAL_DELAY`` in phase 8 of crossing k + 1. A resync
+does not cancel a pending pulse. The orbit mark compares the BCID of crossing
+k + 2, after any crossing reset acting in that crossing.
 
 Epoch switch
 ~~~~~~~~~~~~
@@ -602,9 +614,11 @@ whose frame has not left. It keeps the configuration and every counter. The
 frames sent in crossings R to R + 13, which are the slots of the 14 discarded
 crossings, are alignment frames, and crossing R is the first live crossing.
 Hits, clusters and close markers of discarded crossings that are still inside
-the block are removed without being counted. A hit transferred from phase 0 of
-R on that carries the pair of a crossing before R is dropped and counted as
-out of window. Crossings from R on start with empty accumulator cells, slots
+the block are removed without being counted. A hit transferred before phase 0
+of R is classified by the lateness rules of its own transfer crossing, so a
+late or out-of-window hit is counted as usual and an accepted one is removed. A
+hit transferred from phase 0 of R on that carries the pair of a crossing before
+R is dropped and counted as out of window. Crossings from R on start with empty accumulator cells, slots
 and hit buffers, and their frames follow the normal rules. ``RESYNCS`` counts
 resyncs by command.
 
@@ -666,9 +680,23 @@ Register access. A write of only one address byte leaves the address as it
 was.
 
 The target does not acknowledge its address in reset or during
-initialization, and ``i2c_sda_oe`` stays low there. A transaction that has
-seen neither a stop nor a start for more than 1 ms (360,000 cycles) is ended:
-the target releases SDA, returns to idle and counts in ``I2C_TIMEOUTS``. Each
-byte write reaches the configuration unit after the acknowledge of that byte
-has been sent, so it commits by the rules of Epoch switch within a few cycles
-of the ninth SCL rising edge of the byte.
+initialization, and ``i2c_sda_oe`` stays low there. A transaction that started
+before initialization ended, including one cut by a reset, is ignored up to the
+next start or stop condition, so none of its bytes is acknowledged or written.
+A transaction in which SCL has not changed and no start or stop has been seen
+for more than 1 ms (360,000 cycles) is ended: the target releases SDA, returns
+to idle and counts in ``I2C_TIMEOUTS``. The timeout detects a stalled bus, so
+a long transfer that keeps SCL running (more than about 11 bytes at 100 kHz)
+is not ended.
+
+The target changes SDA only while SCL is low, 112 cycles (about 310 ns) after
+the SCL falling edge at the pin. Each byte write reaches the configuration
+unit after the acknowledge of that byte has been sent, 22 cycles after the
+ninth SCL rising edge of the byte at the pin, and commits by the rules of
+Epoch switch. Both delays can be one cycle shorter, depending on where the
+pin edge falls against the clock. The target reads a data byte from the registers only when it is about
+to send it: the first byte when the device address is acknowledged, and each
+later one when the controller acknowledges the byte before it. A read that
+clears flags (``STATUS``) therefore clears only what is sent, and the address
+steps past the last byte sent even when the controller does not acknowledge
+it.

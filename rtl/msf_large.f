@@ -6,7 +6,13 @@ rtl/msf_tmr_reg.v
 rtl/msf_secded_enc.v
 rtl/msf_secded_dec.v
 rtl/msf_timer.v
+rtl/msf_fcmd.v
+rtl/msf_watchdog.v
+rtl/msf_config_tables.v
+rtl/msf_config_coef.v
 rtl/msf_config.v
+rtl/msf_i2c_filter.v
+rtl/msf_i2c_target.v
 rtl/msf_counters.v
 rtl/msf_port_queue.v
 rtl/msf_intake_port.v

@@ -43,7 +43,7 @@ module msf_top #(
   localparam SEQ_W = `MSF_SEQ_W;
   localparam CFG4_W = `MSF_CFG4_W;
   localparam HIST_W = `MSF_HIST_DEPTH * `MSF_HIST_ENTRY_W;
-  localparam OFFSETS_W = 2 * NUM_LAYERS * NUM_SLOPES * OFFSET_W;
+  localparam OFFSETS_W = 2 * NUM_LAYERS * NUM_SLOPES * (OFFSET_W + `MSF_ECC_OFFSET_W);
   localparam COUNTERS_W = `MSF_NUM_COUNTERS * `MSF_CNT_W;
   localparam INC_W = `MSF_CNT_INC_W;
 
@@ -82,8 +82,19 @@ module msf_top #(
   wire coef_rd_bank;
   wire [NUM_LAYERS-1:0] coef_rd_mask;
   wire [`MSF_COEF_SET_W-1:0] coef_rd_data;
+  wire coef_rd_err;
+  wire [INC_W-1:0] ecc_corrected;
+  wire ecc_uncorrectable;
+  wire config_mismatch;
+  wire counters_mismatch;
+  wire reg_wr_valid;
+  wire reg_rd_valid;
+  wire [`MSF_REG_ADDR_W-1:0] reg_addr;
+  wire [7:0] reg_wr_data;
   wire [7:0] reg_rd_data;
   wire reg_rd_done;
+  wire i2c_timeout_valid;
+  wire i2c_mismatch;
   wire apply_accepted_valid;
   wire apply_refused_valid;
 
@@ -94,6 +105,12 @@ module msf_top #(
   wire [NUM_PORTS-1:0] late_valid;
   wire [NUM_PORTS*SEQ_W-1:0] late_seq;
   wire [NUM_PORTS-1:0] oow_valid;
+  wire [NUM_PORTS-1:0] intake_mismatch;
+  wire merge_mismatch;
+  wire voter_mismatch;
+  wire collector_mismatch;
+  wire fitter_mismatch;
+  wire framer_mismatch;
 
   // Merged stream
   wire vote_stall;
@@ -144,6 +161,18 @@ module msf_top #(
 
   // Commands, watchdog and table errors
   wire resync_load;
+  wire bcr_load;
+  wire apply_receive;
+  wire apply_load;
+  wire fcmd_resync_load;
+  wire watchdog_resync_load;
+  wire fcmd_corrected_valid;
+  wire [1:0] fcmd_dropped_count;
+  wire orbit_valid;
+  wire orbit_error_valid;
+  wire timer_vote_mismatch;
+  wire fcmd_vote_mismatch;
+  wire watchdog_vote_mismatch;
   wire cal_valid;
   wire [SEQ_W-1:0] cal_seq;
   wire slot_missing_valid;
@@ -162,7 +191,8 @@ module msf_top #(
       .rst(rst),
       .orbit_length(orbit_length),
       .bcr_value(bcr_value),
-      .bcr_load(1'b0),
+      .bcr_load(bcr_load),
+      .resync_load(resync_load),
       .phase(phase),
       .xing_start(xing_start),
       .seq(seq),
@@ -170,7 +200,69 @@ module msf_top #(
       .bcr_count(bcr_count),
       .init_busy(init_busy),
       .first_live(first_live),
-      .history(history)
+      .history(history),
+      .vote_mismatch(timer_vote_mismatch)
+  );
+
+  msf_fcmd u_fcmd (
+      .clk(clk),
+      .rst(rst),
+      .s_fcmd_valid(s_fcmd_valid),
+      .s_fcmd_data(s_fcmd_data),
+      .phase(phase),
+      .xing_start(xing_start),
+      .seq(seq),
+      .bcid(bcid),
+      .init_busy(init_busy),
+      .cal_delay(cal_delay),
+      .bcr_load(bcr_load),
+      .apply_receive(apply_receive),
+      .apply_load(apply_load),
+      .fcmd_resync_load(fcmd_resync_load),
+      .cal_pulse(cal_pulse),
+      .cal_valid(cal_valid),
+      .cal_seq(cal_seq),
+      .corrected_valid(fcmd_corrected_valid),
+      .dropped_count(fcmd_dropped_count),
+      .orbit_valid(orbit_valid),
+      .orbit_error_valid(orbit_error_valid),
+      .vote_mismatch(fcmd_vote_mismatch)
+  );
+
+  msf_watchdog u_watchdog (
+      .clk(clk),
+      .rst(rst),
+      .phase(phase),
+      .xing_start(xing_start),
+      .seq(seq),
+      .init_busy(init_busy),
+      .closed_through(closed_through),
+      .slot_missing_valid(slot_missing_valid),
+      .resync_load(resync_load),
+      .watchdog_margin(watchdog_margin),
+      .watchdog_resync_load(watchdog_resync_load),
+      .vote_mismatch(watchdog_vote_mismatch)
+  );
+
+  // Resync by command or by the watchdog
+  assign resync_load = fcmd_resync_load || watchdog_resync_load;
+
+  msf_i2c_target u_i2c_target (
+      .clk(clk),
+      .rst(rst),
+      .init_busy(init_busy),
+      .i2c_scl(i2c_scl),
+      .i2c_sda(i2c_sda),
+      .i2c_sda_oe(i2c_sda_oe),
+      .i2c_addr(i2c_addr),
+      .reg_wr_valid(reg_wr_valid),
+      .reg_rd_valid(reg_rd_valid),
+      .reg_addr(reg_addr),
+      .reg_wr_data(reg_wr_data),
+      .reg_rd_data(reg_rd_data),
+      .reg_rd_done(reg_rd_done),
+      .timeout_valid(i2c_timeout_valid),
+      .vote_mismatch(i2c_mismatch)
   );
 
   msf_config #(
@@ -184,15 +276,15 @@ module msf_top #(
       .init_busy(init_busy),
       .xing_start(xing_start),
       .seq(seq),
-      .reg_wr_valid(1'b0),
-      .reg_rd_valid(1'b0),
-      .reg_addr({`MSF_REG_ADDR_W{1'b0}}),
-      .reg_wr_data(8'd0),
+      .reg_wr_valid(reg_wr_valid),
+      .reg_rd_valid(reg_rd_valid),
+      .reg_addr(reg_addr),
+      .reg_wr_data(reg_wr_data),
       .reg_rd_data(reg_rd_data),
       .reg_rd_done(reg_rd_done),
-      .apply_receive(1'b0),
-      .apply_load(1'b0),
-      .resync_load(1'b0),
+      .apply_receive(apply_receive),
+      .apply_load(apply_load),
+      .resync_load(resync_load),
       .apply_accepted_valid(apply_accepted_valid),
       .apply_refused_valid(apply_refused_valid),
       .counters(counters),
@@ -203,6 +295,7 @@ module msf_top #(
       .mask_rd_layer(mask_rd_layer),
       .mask_rd_strip(mask_rd_strip),
       .mask_rd_bit(mask_rd_bit),
+      .mask_rd_err(mask_rd_err),
       .offsets(offsets),
       .z_pos(z_pos),
       .threshold(threshold),
@@ -215,11 +308,15 @@ module msf_top #(
       .coef_rd_bank(coef_rd_bank),
       .coef_rd_mask(coef_rd_mask),
       .coef_rd_data(coef_rd_data),
+      .coef_rd_err(coef_rd_err),
       .orbit_length(orbit_length),
       .bcr_value(bcr_value),
       .cal_delay(cal_delay),
       .watchdog_margin(watchdog_margin),
-      .scrub_enable(scrub_enable)
+      .scrub_enable(scrub_enable),
+      .ecc_corrected(ecc_corrected),
+      .ecc_uncorrectable(ecc_uncorrectable),
+      .vote_mismatch(config_mismatch)
   );
 
   // Hit intake, one unit per port
@@ -233,6 +330,7 @@ module msf_top #(
       ) u_intake_port (
           .clk(clk),
           .rst(rst),
+          .resync_load(resync_load),
           .s_hit_valid(s_hit_valid[port]),
           .s_hit_ready(s_hit_ready[port]),
           .s_hit_layer(s_hit_layer[port]),
@@ -251,12 +349,16 @@ module msf_top #(
           .mask_rd_layer(mask_rd_layer[port*LAYER_W+:LAYER_W]),
           .mask_rd_strip(mask_rd_strip[port*STRIP_W+:STRIP_W]),
           .mask_rd_bit(mask_rd_bit[port]),
+          .mask_rd_err(mask_rd_err[port]),
           .head_valid(head_valid[port]),
           .head_entry(head_entry[port*ENTRY_W+:ENTRY_W]),
           .head_pop(head_pop[port]),
           .late_valid(late_valid[port]),
           .late_seq(late_seq[port*SEQ_W+:SEQ_W]),
-          .oow_valid(oow_valid[port])
+          .oow_valid(oow_valid[port]),
+          .table_err_valid(table_err_valid[port]),
+          .table_err_seq(table_err_seq[port*SEQ_W+:SEQ_W]),
+          .vote_mismatch(intake_mismatch[port])
       );
     end
   endgenerate
@@ -268,6 +370,7 @@ module msf_top #(
   ) u_merge (
       .clk(clk),
       .rst(rst),
+      .resync_load(resync_load),
       .head_valid(head_valid),
       .head_entry(head_entry),
       .head_pop(head_pop),
@@ -287,7 +390,8 @@ module msf_top #(
       .queue_drop_valid(queue_drop_valid),
       .queue_drop_seq(queue_drop_seq),
       .forced_close_valid(forced_close_valid),
-      .parity_drop_valid(queue_parity_valid)
+      .parity_drop_valid(queue_parity_valid),
+      .vote_mismatch(merge_mismatch)
   );
 
   msf_voter #(
@@ -299,6 +403,8 @@ module msf_top #(
       .clk(clk),
       .rst(rst),
       .init_busy(init_busy),
+      .resync_load(resync_load),
+      .seq(seq),
       .first_live(first_live),
       .s_clu_valid(clu_valid),
       .s_clu_seq(clu_seq),
@@ -318,7 +424,10 @@ module msf_top #(
       .m_close_valid(voter_close_valid),
       .m_close_seq(voter_close_seq),
       .pipe_parity_valid(pipe_parity_valid),
-      .cell_parity_valid(cell_parity_valid)
+      .cell_parity_valid(cell_parity_valid),
+      .table_err_valid(table_err_valid[NUM_PORTS]),
+      .table_err_seq(table_err_seq[NUM_PORTS*SEQ_W+:SEQ_W]),
+      .vote_mismatch(voter_mismatch)
   );
 
   msf_hitbuf #(
@@ -349,6 +458,7 @@ module msf_top #(
   ) u_collector (
       .clk(clk),
       .rst(rst),
+      .resync_load(resync_load),
       .s_offer_valid(offer_valid),
       .s_offer_seq(offer_seq),
       .s_offer_bin(offer_bin),
@@ -361,7 +471,8 @@ module msf_top #(
       .cand_slope(cand_slope),
       .cand_bin(cand_bin),
       .cand_ovf_valid(cand_ovf_valid),
-      .cand_ovf_seq(cand_ovf_seq)
+      .cand_ovf_seq(cand_ovf_seq),
+      .vote_mismatch(collector_mismatch)
   );
 
   msf_fitter #(
@@ -375,6 +486,7 @@ module msf_top #(
   ) u_fitter (
       .clk(clk),
       .rst(rst),
+      .resync_load(resync_load),
       .phase(phase),
       .seq(seq),
       .xing_bank(xing_bank),
@@ -389,6 +501,7 @@ module msf_top #(
       .coef_rd_bank(coef_rd_bank),
       .coef_rd_mask(coef_rd_mask),
       .coef_rd_data(coef_rd_data),
+      .coef_rd_err(coef_rd_err),
       .offsets(offsets),
       .z_pos(z_pos),
       .road_width(road_width),
@@ -398,7 +511,10 @@ module msf_top #(
       .m_fit_valid(fit_valid),
       .m_fit_seq(fit_seq),
       .m_fit_count(fit_count),
-      .m_fit_segments(fit_segments)
+      .m_fit_segments(fit_segments),
+      .vote_mismatch(fitter_mismatch),
+      .table_err_valid(table_err_valid[NUM_PORTS+1]),
+      .table_err_seq(table_err_seq[(NUM_PORTS+1)*SEQ_W+:SEQ_W])
   );
 
   msf_framer #(
@@ -412,6 +528,7 @@ module msf_top #(
   ) u_framer (
       .clk(clk),
       .rst(rst),
+      .resync_load(resync_load),
       .phase(phase),
       .xing_start(xing_start),
       .seq(seq),
@@ -433,28 +550,17 @@ module msf_top #(
       .cand_ovf_seq(cand_ovf_seq),
       .clu_valid(clu_valid),
       .clu_seq(clu_seq),
-      .table_err_valid(1'b0),
-      .table_err_seq({SEQ_W{1'b0}}),
-      .cal_valid(1'b0),
-      .cal_seq({SEQ_W{1'b0}}),
+      .table_err_valid(table_err_valid),
+      .table_err_seq(table_err_seq),
+      .cal_valid(cal_valid),
+      .cal_seq(cal_seq),
+      .slot_missing_valid(slot_missing_valid),
+      .vote_mismatch(framer_mismatch),
       .m_link_data(m_link_data)
   );
 
-  // Sources not yet connected
-  assign resync_load = 1'b0;
-  assign cal_valid = 1'b0;
-  assign cal_seq = {SEQ_W{1'b0}};
-  assign slot_missing_valid = 1'b0;
-  assign mask_rd_err = {NUM_PORTS{1'b0}};
-  assign table_err_valid[NUM_PORTS-1:0] = {NUM_PORTS{1'b0}};
-  assign table_err_seq[NUM_PORTS*SEQ_W-1:0] = {NUM_PORTS * SEQ_W{1'b0}};
-  assign table_err_valid[NUM_PORTS] = 1'b0;
-  assign table_err_seq[NUM_PORTS*SEQ_W+:SEQ_W] = {SEQ_W{1'b0}};
-  assign table_err_valid[NUM_PORTS+1] = 1'b0;
-  assign table_err_seq[(NUM_PORTS+1)*SEQ_W+:SEQ_W] = {SEQ_W{1'b0}};
-
   // Count events per cycle
-  function [INC_W-1:0] count_ones;
+  function automatic [INC_W-1:0] count_ones;
     input [NUM_PORTS-1:0] bits;
     integer index;
     begin
@@ -466,7 +572,7 @@ module msf_top #(
   endfunction
 
   // Route events to counters
-  function [INC_W-1:0] one_event;
+  function automatic [INC_W-1:0] one_event;
     input event_valid;
     begin
       one_event = {{(INC_W - 1) {1'b0}}, event_valid};
@@ -483,17 +589,19 @@ module msf_top #(
   assign counter_inc[`MSF_CNT_PIPE_PARITY*INC_W+:INC_W] = one_event(pipe_parity_valid);
   assign counter_inc[`MSF_CNT_CELL_PARITY*INC_W+:INC_W] = one_event(cell_parity_valid);
   assign counter_inc[`MSF_CNT_VOTE_MISMATCH*INC_W+:INC_W] = one_event(|vote_mismatch);
-  assign counter_inc[`MSF_CNT_ECC_CORRECTED*INC_W+:INC_W] = {INC_W{1'b0}};
-  assign counter_inc[`MSF_CNT_ECC_UNCORRECTABLE*INC_W+:INC_W] = {INC_W{1'b0}};
+  assign counter_inc[`MSF_CNT_ECC_CORRECTED*INC_W+:INC_W] = ecc_corrected;
+  assign counter_inc[`MSF_CNT_ECC_UNCORRECTABLE*INC_W+:INC_W] = one_event(
+      ecc_uncorrectable || |table_err_valid
+  );
   assign counter_inc[`MSF_CNT_APPLIES*INC_W+:INC_W] = one_event(apply_accepted_valid);
   assign counter_inc[`MSF_CNT_APPLIES_REFUSED*INC_W+:INC_W] = one_event(apply_refused_valid);
-  assign counter_inc[`MSF_CNT_RESYNCS*INC_W+:INC_W] = {INC_W{1'b0}};
-  assign counter_inc[`MSF_CNT_WATCHDOG_RESYNCS*INC_W+:INC_W] = {INC_W{1'b0}};
-  assign counter_inc[`MSF_CNT_FCMD_CORRECTED*INC_W+:INC_W] = {INC_W{1'b0}};
-  assign counter_inc[`MSF_CNT_FCMD_DROPPED*INC_W+:INC_W] = {INC_W{1'b0}};
-  assign counter_inc[`MSF_CNT_ORBITS*INC_W+:INC_W] = {INC_W{1'b0}};
-  assign counter_inc[`MSF_CNT_ORBIT_ERRORS*INC_W+:INC_W] = {INC_W{1'b0}};
-  assign counter_inc[`MSF_CNT_I2C_TIMEOUTS*INC_W+:INC_W] = {INC_W{1'b0}};
+  assign counter_inc[`MSF_CNT_RESYNCS*INC_W+:INC_W] = one_event(fcmd_resync_load);
+  assign counter_inc[`MSF_CNT_WATCHDOG_RESYNCS*INC_W+:INC_W] = one_event(watchdog_resync_load);
+  assign counter_inc[`MSF_CNT_FCMD_CORRECTED*INC_W+:INC_W] = one_event(fcmd_corrected_valid);
+  assign counter_inc[`MSF_CNT_FCMD_DROPPED*INC_W+:INC_W] = {{(INC_W - 2) {1'b0}}, fcmd_dropped_count};
+  assign counter_inc[`MSF_CNT_ORBITS*INC_W+:INC_W] = one_event(orbit_valid);
+  assign counter_inc[`MSF_CNT_ORBIT_ERRORS*INC_W+:INC_W] = one_event(orbit_error_valid);
+  assign counter_inc[`MSF_CNT_I2C_TIMEOUTS*INC_W+:INC_W] = one_event(i2c_timeout_valid);
 
   // Count voting corrections per unit
   genvar vote_unit;
@@ -506,53 +614,34 @@ module msf_top #(
   endgenerate
 
   // Voting mismatches by unit, in counter order
-  assign vote_mismatch[`MSF_CNT_VOTES_TIMER-`MSF_CNT_VOTES_TIMER] = 1'b0;
-  assign vote_mismatch[`MSF_CNT_VOTES_INTAKE-`MSF_CNT_VOTES_TIMER] = 1'b0;
-  assign vote_mismatch[`MSF_CNT_VOTES_MERGE-`MSF_CNT_VOTES_TIMER] = 1'b0;
-  assign vote_mismatch[`MSF_CNT_VOTES_VOTER-`MSF_CNT_VOTES_TIMER] = 1'b0;
-  assign vote_mismatch[`MSF_CNT_VOTES_COLLECTOR-`MSF_CNT_VOTES_TIMER] = 1'b0;
-  assign vote_mismatch[`MSF_CNT_VOTES_FITTER-`MSF_CNT_VOTES_TIMER] = 1'b0;
-  assign vote_mismatch[`MSF_CNT_VOTES_FRAMER-`MSF_CNT_VOTES_TIMER] = 1'b0;
-  assign vote_mismatch[`MSF_CNT_VOTES_CONFIG-`MSF_CNT_VOTES_TIMER] = 1'b0;
-  assign vote_mismatch[`MSF_CNT_VOTES_FCMD-`MSF_CNT_VOTES_TIMER] = 1'b0;
-  assign vote_mismatch[`MSF_CNT_VOTES_I2C-`MSF_CNT_VOTES_TIMER] = 1'b0;
-  assign vote_mismatch[`MSF_CNT_VOTES_COUNTERS-`MSF_CNT_VOTES_TIMER] = 1'b0;
+  assign vote_mismatch[`MSF_CNT_VOTES_TIMER-`MSF_CNT_VOTES_TIMER] = timer_vote_mismatch;
+  assign vote_mismatch[`MSF_CNT_VOTES_INTAKE-`MSF_CNT_VOTES_TIMER] = |intake_mismatch;
+  assign vote_mismatch[`MSF_CNT_VOTES_MERGE-`MSF_CNT_VOTES_TIMER] = merge_mismatch;
+  assign vote_mismatch[`MSF_CNT_VOTES_VOTER-`MSF_CNT_VOTES_TIMER] = voter_mismatch;
+  assign vote_mismatch[`MSF_CNT_VOTES_COLLECTOR-`MSF_CNT_VOTES_TIMER] = collector_mismatch;
+  assign vote_mismatch[`MSF_CNT_VOTES_FITTER-`MSF_CNT_VOTES_TIMER] = fitter_mismatch;
+  assign vote_mismatch[`MSF_CNT_VOTES_FRAMER-`MSF_CNT_VOTES_TIMER] = framer_mismatch;
+  assign vote_mismatch[`MSF_CNT_VOTES_CONFIG-`MSF_CNT_VOTES_TIMER] = config_mismatch;
+  assign vote_mismatch[`MSF_CNT_VOTES_FCMD-`MSF_CNT_VOTES_TIMER] = fcmd_vote_mismatch ||
+      watchdog_vote_mismatch;
+  assign vote_mismatch[`MSF_CNT_VOTES_I2C-`MSF_CNT_VOTES_TIMER] = i2c_mismatch;
+  assign vote_mismatch[`MSF_CNT_VOTES_COUNTERS-`MSF_CNT_VOTES_TIMER] = counters_mismatch;
 
   msf_counters u_counters (
       .clk(clk),
       .rst(rst),
       .inc(counter_inc),
-      .counters(counters)
+      .counters(counters),
+      .vote_mismatch(counters_mismatch)
   );
 
   // Pins and results whose units are not connected yet
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = &{
     1'b0,
-    s_fcmd_valid,
-    s_fcmd_data,
-    i2c_scl,
-    i2c_sda,
-    i2c_addr,
-    reg_rd_data,
-    reg_rd_done,
     bcr_count,
-    closed_through,
-    cal_delay,
-    watchdog_margin,
-    scrub_enable,
-    resync_load,
-    cal_valid,
-    cal_seq,
-    slot_missing_valid,
-    mask_rd_err,
-    table_err_valid,
-    table_err_seq
+    scrub_enable
   };
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Release the I2C bus and hold the calibration output low
-  assign i2c_sda_oe = 1'b0;
-  assign cal_pulse  = 1'b0;
 
 endmodule
