@@ -59,10 +59,13 @@ module msf_config_coef_checker #(
   a_copy_write_alone :
   assert property (@(posedge clk) disable iff (rst) copy_write |-> !commit_en && !init_write);
 
-  // The scrub takes only cycles that nothing else uses
+  // The scrub takes only cycles that nothing else uses. Its own write-back of
+  // the previous word may share the cycle, because the RAM has a separate
+  // write port.
   a_scrub_read_free :
   assert property (@(posedge clk) disable iff (rst)
-    scrub_read |-> !coef_rd_valid && !reg_rd_en && !copy_active && !init_busy && !ram_wr_en);
+    scrub_read |-> !coef_rd_valid && !reg_rd_en && !copy_active && !init_busy &&
+    !(ram_wr_en && !scrub_fixed));
 
   a_scrub_write_alone :
   assert property (@(posedge clk) disable iff (rst)

@@ -13,7 +13,8 @@ module msf_top_checker #(
     input [NUM_PORTS*STRIP_W-1:0] s_hit_strip,
     input [     NUM_PORTS*12-1:0] s_hit_bcid,
     input [      NUM_PORTS*3-1:0] s_hit_bcr,
-    input [           LINK_W-1:0] m_link_data
+    input [           LINK_W-1:0] m_link_data,
+    input                         resync_load
 );
 
   localparam [3:0] LastPhase = 4'd8;
@@ -47,6 +48,20 @@ module msf_top_checker #(
       if (phase_reg == LastPhase) xing_reg <= xing_reg + 1'b1;
       if (cycle_reg == InitCycles - 1) init_done_reg <= 1'b1;
       if (phase_reg == LastPhase && xing_reg == FirstFrameXing - 1) frames_live_reg <= 1'b1;
+    end
+  end
+
+  // Count the alignment frames after a resync
+  localparam integer ResyncAlignXings = 14;
+  reg [4:0] align_left_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      align_left_reg <= '0;
+    end else if (resync_load) begin
+      align_left_reg <= 5'(ResyncAlignXings);
+    end else if (phase_reg == LastPhase && align_left_reg != 0) begin
+      align_left_reg <= align_left_reg - 1'b1;
     end
   end
 
@@ -85,8 +100,14 @@ module msf_top_checker #(
   // Start exactly one frame per crossing at phase 0
   link_header_at_phase_zero :
   assert property (@(posedge clk) disable iff (rst)
-      frames_live_reg && phase_reg == 0 |-> m_link_data[LINK_W-1])
+      frames_live_reg && phase_reg == 0 && align_left_reg == 0 |-> m_link_data[LINK_W-1])
   else $error("no frame header in crossing %0d", xing_reg);
+
+  // Send alignment frames in the 14 crossings from a resync
+  link_align_after_resync :
+  assert property (@(posedge clk) disable iff (rst)
+      frames_live_reg && align_left_reg != 0 |-> m_link_data == align_word)
+  else $error("link word %h in crossing %0d after a resync", m_link_data, xing_reg);
 
   genvar port;
   generate

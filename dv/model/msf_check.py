@@ -22,6 +22,16 @@ PROGRESS_STEP = 20000
 REQUIRED_COUNTERS = (0, 1, 2, 3, 4, 5)
 APPLIES = 12
 APPLIES_REFUSED = 13
+RESYNCS = 14
+WATCHDOG_RESYNCS = 15
+FCMD_CORRECTED = 16
+FCMD_DROPPED = 17
+ORBITS = 18
+ORBIT_ERRORS = 19
+BUILD_REGISTER = 0x8002
+EPOCH_REGISTER = 0x8011
+READ_WINDOW_XINGS = 400
+COMMAND_COUNTERS = (RESYNCS, WATCHDOG_RESYNCS, FCMD_CORRECTED, FCMD_DROPPED, ORBITS, ORBIT_ERRORS)
 
 
 class LogError(Exception):
@@ -40,6 +50,12 @@ class Run:
         self.counters = {}
         self.applies = []
         self.updates = []
+        self.transfers = []
+        self.pulses = []
+        self.withheld = []
+        self.stores = []
+        self.reads = []
+        self.upsets = set()
 
 
 class Log:
@@ -112,6 +128,24 @@ def parse_log(path, build):
                                            int(fields[4], 16)))
                 elif tag == "A" and len(fields) == 2:
                     current.applies.append(int(fields[1]))
+                elif tag == "K" and len(fields) == 4:
+                    phase = int(fields[2])
+                    word = int(fields[3], 16)
+                    if not 0 <= phase < msf.XING_CYCLES or not 0 <= word <= 0xFF:
+                        raise LogError("command field out of range")
+                    current.transfers.append((int(fields[1]), phase, word))
+                elif tag == "P" and len(fields) == 3:
+                    current.pulses.append((int(fields[1]), int(fields[2])))
+                elif tag == "W" and len(fields) == 2:
+                    current.withheld.append(int(fields[1]))
+                elif tag == "E" and len(fields) == 2:
+                    current.upsets.add(int(fields[1]))
+                elif tag in ("S", "Q") and len(fields) == 5:
+                    access = (int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4], 16))
+                    if not 0 <= access[1] < msf.XING_CYCLES or not 0 <= access[2] <= 0xFFFF \
+                            or not 0 <= access[3] <= 0xFF:
+                        raise LogError("register access field out of range")
+                    (current.stores if tag == "S" else current.reads).append(access)
                 elif tag == "U" and len(fields) == 5:
                     bank = int(fields[2], 16)
                     offset = int(fields[3], 16)
@@ -171,6 +205,7 @@ class Checker:
         self.frames_checked = 0
         self.alignment_checked = 0
         self.unpredictable = 0
+        self.upset_frames = 0
         self.counter_mismatches = 0
         self.counters_compared = 0
         self.counter_records = 0
@@ -304,7 +339,7 @@ class Checker:
 
     # Counters
 
-    def check_counters(self, run, index, intake, results, logged, schedule):
+    def check_counters(self, model, run, index, intake, results, logged, schedule):
         if not run.counters:
             return
         self.counter_records += len(run.counters)
@@ -316,16 +351,27 @@ class Checker:
             high = sum(getattr(results[crossing], attribute) for crossing in results)
             return min(low, limit), min(high, limit)
 
+        def exact(value):
+            return (min(value, limit),) * 2
+
         hitbuf = bounds("hitbuf_overflows")
         candidates = bounds("candidate_overflow")
+        commands = model.commands
         expected = {
-            0: (min(intake.late_hits, limit),) * 2,
-            1: (min(intake.out_of_window_hits, limit),) * 2,
-            APPLIES: (min(len(schedule.accepted), limit),) * 2,
-            APPLIES_REFUSED: (min(len(schedule.refused), limit),) * 2,
+            0: (min(intake.late_hits - intake.uncertain_late, limit), min(intake.late_hits, limit)),
+            1: (min(intake.out_of_window_hits - intake.uncertain_out_of_window, limit),
+                min(intake.out_of_window_hits, limit)),
+            APPLIES: exact(len(schedule.accepted)),
+            APPLIES_REFUSED: exact(len(schedule.refused)),
+            RESYNCS: exact(len(model.command_resyncs)),
+            WATCHDOG_RESYNCS: exact(len(model.watchdog_resyncs)),
+            FCMD_CORRECTED: exact(commands.corrected),
+            FCMD_DROPPED: exact(commands.dropped),
+            ORBITS: exact(len(commands.orbit_acts)),
+            ORBIT_ERRORS: exact(len(model.orbit_errors)),
         }
         queue_drops = seen.get(2)
-        if not self.noframes:
+        if not self.noframes and not run.upsets:
             expected[2] = (0, 0)
             expected[4] = (0, 0)
         if not self.noframes or queue_drops == 0:
@@ -334,6 +380,12 @@ class Checker:
         else:
             expected[3] = (0, hitbuf[1])
             expected[5] = (0, candidates[1])
+        if run.upsets:
+            # A crossing hit by an upset may gain or lose one overflow
+            spread = len(run.upsets)
+            for counter in (3, 5):
+                low, high = expected[counter]
+                expected[counter] = (max(0, low - spread), min(high + spread, limit))
 
         for counter in sorted(seen):
             name = msf.COUNTER_NAMES[counter]
@@ -350,6 +402,8 @@ class Checker:
                 self.counter_mismatches += 1
                 self.fail(f"run {index}: counter {name} = {value}, expected {text}")
         required = REQUIRED_COUNTERS + ((APPLIES, APPLIES_REFUSED) if run.applies else ())
+        if run.transfers or run.withheld:
+            required += (APPLIES, APPLIES_REFUSED) + COMMAND_COUNTERS
         for counter in required:
             if counter not in seen:
                 self.fail(f"run {index}: counter {msf.COUNTER_NAMES[counter]} not logged")
@@ -371,7 +425,12 @@ class Checker:
     # Runs
 
     def start_schedule(self, model, run, index):
-        schedule = model.start_run(run.applies, run.updates)
+        schedule = model.start_run(run.applies, run.updates, run.transfers, run.withheld,
+                                   run.stores)
+        if run.stores or run.reads:
+            print(f"check: run {index}: {len(run.stores)} register bytes written, "
+                  f"{schedule.posted} of them held through a drain, {len(run.reads)} read")
+        self.report_commands(model, run, index)
         if run.updates:
             print(f"check: run {index}: {len(run.updates)} bank bytes deposited")
         for crossing in schedule.ignored:
@@ -384,6 +443,72 @@ class Checker:
         for problem in schedule.problems:
             self.fail(f"run {index}: {problem}")
         return schedule
+
+    def report_commands(self, model, run, index):
+        commands = model.commands
+        if not run.transfers and not run.withheld:
+            return
+        print(f"check: run {index}: {len(run.transfers)} command transfers, {commands.ignored} "
+              f"in initialization, {commands.corrected} corrected, {commands.dropped} dropped")
+        for crossing, phase, word, code, note in commands.decoded:
+            action = (f"{msf.FCMD_NAMES[code]} acting in crossing {crossing + msf.FCMD_DELAY}"
+                      if code is not None else "dropped")
+            print(f"check: run {index}: command {word:02x} in crossing {crossing} phase {phase}: "
+                  f"{note}, {action}")
+        for acting in commands.cal_dropped:
+            print(f"check: run {index}: calibration acting in crossing {acting} dropped, "
+                  "a pulse is pending")
+        for crossing in run.withheld:
+            print(f"check: run {index}: fit result of crossing {crossing} withheld")
+        for resync in model.resyncs:
+            source = []
+            if resync in model.command_resyncs:
+                source.append("command")
+            if resync in model.watchdog_resyncs:
+                source.append("watchdog")
+            print(f"check: run {index}: resync by {' and '.join(source)} in crossing {resync}, "
+                  f"alignment frames in slots {resync} to {resync + msf.LATENCY - 1}")
+
+    def check_pulses(self, model, run, index):
+        """Compare the calibration pulses seen with those predicted up to the last slot."""
+        if not run.frames:
+            return
+        last = max(run.frames)
+        predicted = [crossing for crossing in model.commands.cal_pulses if crossing <= last]
+        seen = []
+        for crossing, phase in run.pulses:
+            if phase != 0:
+                self.fail(f"run {index}: calibration pulse in crossing {crossing} phase {phase}")
+            seen.append(crossing)
+        if seen != predicted:
+            self.fail(f"run {index}: calibration pulses in crossings {seen}, expected {predicted}")
+        elif predicted:
+            print(f"check: run {index}: calibration pulses in crossings {seen} as expected")
+
+    def check_reads(self, model, run, index):
+        """Compare register reads whose value the model knows at the time of the read."""
+        schedule = model.schedule
+        compared = 0
+        for crossing, _, address, value in run.reads:
+            # A byte is fetched up to one byte time before its record at 100 kHz
+            window = range(max(crossing - READ_WINDOW_XINGS, 0), crossing + 1)
+            settled = all(schedule.epoch_of(number) is schedule.epoch_of(crossing) for number in
+                          (window.start, window.stop - 1))
+            epoch = schedule.epoch_of(crossing)
+            if address in (msf.GLOBAL_BASE, msf.GLOBAL_BASE + 1):
+                expected = msf.GLOBAL_RESET[address]
+            elif address == BUILD_REGISTER:
+                expected = 0 if self.build.name == "large" else 1
+            elif address == EPOCH_REGISTER and settled:
+                expected = epoch.number & 0xFF
+            else:
+                continue
+            compared += 1
+            if value != expected:
+                self.fail(f"run {index}: read of {address:04x} in crossing {crossing} gave "
+                          f"{value:02x}, expected {expected:02x}")
+        if run.reads:
+            print(f"check: run {index}: {compared} register reads compared with the model")
 
     def check_epoch_changes(self, model, run, index, intake, results):
         """Report how many frames of each new epoch the switch changed."""
@@ -415,6 +540,7 @@ class Checker:
         print(f"check: run {index} (line {run.line}): {len(run.hits)} hits, "
               f"{len(run.frames)} frames, {len(run.truths)} truth tracks")
         schedule = self.start_schedule(model, run, index)
+        self.check_reads(model, run, index)
         intake = model.intake(run.hits)
         self.late_hits = intake.late_hits
         self.out_of_window_hits = intake.out_of_window_hits
@@ -437,7 +563,7 @@ class Checker:
             words = run.frames[slot]
             if count % PROGRESS_STEP == 0:
                 print(f"check: run {index}: {count} of {len(slots)} slots")
-            if slot < msf.FIRST_LIVE_SLOT:
+            if model.alignment_slot(slot):
                 self.check_alignment(slot, words)
                 continue
             crossing = slot - msf.LATENCY
@@ -457,6 +583,16 @@ class Checker:
                     result.seen_queue = True
                     result.deficit = max(0, result.status - frame["status"])
                 self.check_predicted_fields(slot, result, frame, words)
+            elif result.predictable and crossing in run.upsets and words != result.words:
+                # An upset in this crossing's own state may change its frame, but not its layout
+                self.upset_frames += 1
+                self.frames_checked += 1
+                problems = frame_problems(build, frame)
+                if frame["bcid"] != result.bcid:
+                    problems.append(f"bcid {frame['bcid']}, expected {result.bcid}")
+                if problems:
+                    self.mismatch(slot, crossing, "; ".join(problems), result.words, words)
+                continue
             elif result.predictable:
                 self.frames_compared += 1
                 if words != result.words:
@@ -489,7 +625,8 @@ class Checker:
         if len(schedule.epochs) > 1:
             self.check_epoch_changes(model, run, index, intake, results)
         self.measure_efficiency(run, decoded, model, results)
-        self.check_counters(run, index, intake, results, logged, schedule)
+        self.check_counters(model, run, index, intake, results, logged, schedule)
+        self.check_pulses(model, run, index)
 
     def run(self, model):
         for index, run in enumerate(self.log.runs):
@@ -621,6 +758,8 @@ def main():
 
     print(f"check: {checker.frames_compared} frames compared, {checker.frames_checked} checked, "
           f"{checker.alignment_checked} alignment frames, {checker.counters_compared} counters compared")
+    if checker.upset_frames:
+        print(f"check: {checker.upset_frames} frames of crossings named by an upset differ from the model")
     verdict = "PASS" if not checker.failures else f"FAIL {checker.failures[0]}"
     if args.report:
         write_report(args.report, checker, build, verdict)

@@ -83,6 +83,14 @@ APPLY_DELAY = 2
 DRAIN_XINGS = LATENCY
 COPY_LIMIT_CYCLES = 520
 
+# Register bus: a byte written over I2C commits within this many cycles of the
+# ninth SCL rising edge of the byte
+STORE_DELAY_CYCLES = 64
+LIVE_BASE = 0x4000
+COEF_COMMIT_BYTE = 14
+STAGED_GLOBALS = {0x8004: 2, 0x8006: 2}
+WRITABLE_GLOBALS = (0x8004, 0x8005, 0x8006, 0x8007, 0x8008, 0x8009, 0x800A)
+
 # Frame flags
 FLAG_LATE = 1 << 0
 FLAG_QUEUE = 1 << 1
@@ -99,7 +107,9 @@ COUNTER_NAMES = (
     "PIPE_PARITY_DROPS", "CELL_PARITY_ERRORS", "VOTE_MISMATCHES",
     "ECC_CORRECTED", "ECC_UNCORRECTABLE", "APPLIES", "APPLIES_REFUSED",
     "RESYNCS", "WATCHDOG_RESYNCS", "FCMD_CORRECTED", "FCMD_DROPPED",
-    "ORBITS", "ORBIT_ERRORS",
+    "ORBITS", "ORBIT_ERRORS", "VOTES_TIMER", "VOTES_INTAKE", "VOTES_MERGE",
+    "VOTES_VOTER", "VOTES_COLLECTOR", "VOTES_FITTER", "VOTES_FRAMER", "VOTES_CONFIG",
+    "VOTES_FCMD", "VOTES_I2C", "VOTES_COUNTERS", "I2C_TIMEOUTS",
 )
 COUNTER_BASE = 0x8100
 COUNTER_MAX = 0xFFFF
@@ -126,6 +136,9 @@ GLOBAL_BASE = 0x8000
 GLOBAL_BYTES = 0x100
 ORBIT_LENGTH = 0x8004
 ORBIT_LENGTH_RESET = 3564
+BCR_VALUE = 0x8006
+CAL_DELAY = 0x8008
+WATCHDOG = 0x8009
 GLOBAL_RESET = {
     0x8000: 0x46,
     0x8001: 0x53,
@@ -133,6 +146,20 @@ GLOBAL_RESET = {
     ORBIT_LENGTH + 1: ORBIT_LENGTH_RESET >> 8,
     0x800A: 0x01,
 }
+
+# Fast commands
+FCMD_BCR = 0x1
+FCMD_ORBIT = 0x2
+FCMD_APPLY = 0x3
+FCMD_CAL = 0x4
+FCMD_RESYNC = 0x5
+FCMD_NAMES = {FCMD_BCR: "crossing reset", FCMD_ORBIT: "orbit mark", FCMD_APPLY: "apply",
+              FCMD_CAL: "calibration", FCMD_RESYNC: "resync"}
+FCMD_DELAY = 2
+
+# Watchdog: a frame slot without a fit result is seen in the next crossing,
+# and the resync acts one crossing later
+WATCHDOG_SLOT_DELAY = LATENCY + 1
 
 POPCOUNT = np.array([bin(value).count("1") for value in range(256)], dtype=np.int64)
 
@@ -209,6 +236,108 @@ class Config:
             raise ConfigError(f"ORBIT_LENGTH {value} is below {MIN_ORBIT_LENGTH}")
         return value
 
+    def bcr_value(self):
+        return self.register(BCR_VALUE, 2) & 0xFFF
+
+    def cal_delay(self):
+        return self.register(CAL_DELAY, 1)
+
+    def watchdog(self):
+        return self.register(WATCHDOG, 1)
+
+
+def fcmd_encode(code):
+    """Return the extended Hamming (8,4) codeword of a 4-bit code."""
+    d = [code >> bit & 1 for bit in range(4)]
+    word = [0, d[0] ^ d[1] ^ d[3], d[0] ^ d[2] ^ d[3], d[0], d[1] ^ d[2] ^ d[3], d[1], d[2], d[3]]
+    word[0] = sum(word) & 1
+    return sum(bit << index for index, bit in enumerate(word))
+
+
+def fcmd_decode(word):
+    """Return (code, corrected) of a codeword, code None for a double error."""
+    syndrome = 0
+    for position in range(1, 8):
+        if word >> position & 1:
+            syndrome ^= position
+    parity = bin(word & 0xFF).count("1") & 1
+    corrected = False
+    if parity:
+        word ^= 1 << syndrome
+        corrected = True
+    elif syndrome:
+        return None, False
+    code = (word >> 3 & 1) | (word >> 5 & 1) << 1 | (word >> 6 & 1) << 2 | (word >> 7 & 1) << 3
+    return code, corrected
+
+
+class Commands:
+    """Decoded fast commands of one reset and the actions they schedule.
+
+    Transfers are (crossing, phase, codeword) in transfer order.
+    """
+
+    def __init__(self, transfers=(), cal_delay=0):
+        self.corrected = 0
+        self.dropped = 0
+        self.decoded = []
+        self.ignored = 0
+        self.actions = {}
+        self.applies = []
+        self.bcr_acts = []
+        self.orbit_acts = []
+        self.resyncs = []
+        self.cal_pulses = []
+        self.cal_dropped = []
+        self.problems = []
+        seen = set()
+
+        # Decode the first command of each crossing
+        for crossing, phase, word in transfers:
+            if crossing < FIRST_LIVE:
+                self.ignored += 1
+                continue
+            if crossing in seen:
+                self.dropped += 1
+                self.decoded.append((crossing, phase, word, None, "second in its crossing"))
+                continue
+            seen.add(crossing)
+            code, corrected = fcmd_decode(word)
+            self.corrected += corrected
+            if code is None:
+                self.dropped += 1
+                self.decoded.append((crossing, phase, word, None, "double error"))
+                continue
+            if code not in FCMD_NAMES:
+                self.dropped += 1
+                self.decoded.append((crossing, phase, word, None, f"unassigned code {code:x}"))
+                continue
+            note = "corrected" if corrected else "clean"
+            self.decoded.append((crossing, phase, word, code, note))
+            self.actions[crossing + FCMD_DELAY] = code
+
+        # Schedule the actions at k + 2
+        pulse_due = None
+        for acting in sorted(self.actions):
+            code = self.actions[acting]
+            if code == FCMD_BCR:
+                self.bcr_acts.append(acting)
+            elif code == FCMD_ORBIT:
+                self.orbit_acts.append(acting)
+            elif code == FCMD_APPLY:
+                self.applies.append(acting - FCMD_DELAY)
+            elif code == FCMD_RESYNC:
+                self.resyncs.append(acting)
+            elif pulse_due is not None and acting < pulse_due:
+                self.dropped += 1
+                self.cal_dropped.append(acting)
+            else:
+                if pulse_due is not None and acting == pulse_due:
+                    self.problems.append(f"calibration acting in crossing {acting} meets the "
+                                         "pulse of an earlier one")
+                pulse_due = acting + cal_delay
+                self.cal_pulses.append(pulse_due)
+
 
 class Bank:
     """Decoded settings of one configuration bank."""
@@ -253,17 +382,36 @@ class Bank:
 class Timer:
     """Crossing ID and BCR count of every crossing since reset."""
 
-    def __init__(self, orbit_length):
+    def __init__(self, orbit_length, bcr_value=0, bcr_acts=()):
         self.orbit_length = orbit_length
+        self.bcr_value = bcr_value
+        self.bcr_acts = sorted(bcr_acts)
 
     def bcid(self, crossing):
-        return crossing % self.orbit_length
+        if not self.bcr_acts or crossing < self.bcr_acts[0]:
+            return crossing % self.orbit_length
+        load = self.bcr_acts[bisect.bisect_right(self.bcr_acts, crossing) - 1]
+
+        # Count on from the loaded value, which wraps at once when at or past the orbit end
+        if self.bcr_value < self.orbit_length:
+            return (self.bcr_value + crossing - load) % self.orbit_length
+        if crossing == load:
+            return self.bcr_value
+        return (crossing - load - 1) % self.orbit_length
 
     def bcr(self, crossing):
-        return 0
+        return bisect.bisect_right(self.bcr_acts, crossing) % 8
 
     def lateness(self, crossing, bcid, bcr):
         """Return the history depth at which the pair matches, or None."""
+        if self.bcr_acts:
+            for distance in range(HISTORY_DEPTH):
+                owner = crossing - distance
+                if owner < 0:
+                    break
+                if self.bcid(owner) == bcid and self.bcr(owner) == bcr:
+                    return distance
+            return None
         distance = (crossing - bcid) % self.orbit_length
         if distance >= HISTORY_DEPTH or crossing - distance < 0:
             return None
@@ -285,6 +433,56 @@ class Epoch:
         self.bank = bank
 
 
+class Registers:
+    """Writes of the register bus: COEF collection and staged global registers."""
+
+    def __init__(self, values):
+        self.coef_bytes = bytearray(COEF_COMMIT_BYTE)
+        self.staged = {}
+        self.values = dict(values)
+        self.refused_orbits = 0
+
+    def write(self, shadow, address, value, problems):
+        if address < COEF_BASE:
+            shadow[address] = value
+        elif address < LIVE_BASE:
+            position = (address - COEF_BASE) % COEF_STRIDE
+            if position < COEF_COMMIT_BYTE:
+                self.coef_bytes[position] = value
+            elif position == COEF_COMMIT_BYTE:
+                base = address - position
+                shadow[base:base + COEF_COMMIT_BYTE] = self.coef_bytes
+                shadow[address] = value
+        elif address in WRITABLE_GLOBALS:
+            self.write_global(address, value, problems)
+
+    def write_global(self, address, value, problems):
+        base = max((start for start in STAGED_GLOBALS if start <= address), default=None)
+        if base is None or address >= base + STAGED_GLOBALS[base]:
+            self.values[address] = value
+            return
+
+        # Stage the lower bytes, and judge the whole value at the highest byte
+        self.staged[address] = value
+        if address != base + STAGED_GLOBALS[base] - 1:
+            return
+        whole = sum(self.staged.get(base + index, self.values.get(base + index, 0)) << (8 * index)
+                    for index in range(STAGED_GLOBALS[base]))
+        if base == ORBIT_LENGTH:
+            length = whole & 0xFFF
+            if length < MIN_ORBIT_LENGTH:
+                self.refused_orbits += 1
+                return
+            if length != self.register(ORBIT_LENGTH, 2) & 0xFFF:
+                problems.append(f"ORBIT_LENGTH written to {length}, which the model's timer "
+                                "does not follow")
+        for index in range(STAGED_GLOBALS[base]):
+            self.values[base + index] = (whole >> (8 * index)) & 0xFF
+
+    def register(self, address, size):
+        return sum(self.values.get(address + index, 0) << (8 * index) for index in range(size))
+
+
 class Schedule:
     """Bank and epoch of every crossing of one reset.
 
@@ -292,35 +490,70 @@ class Schedule:
     backdoor deposits into a physical bank.
     """
 
-    def __init__(self, build, config, applies=(), updates=()):
+    def __init__(self, build, config, applies=(), updates=(), resyncs=(), stores=()):
         self.build = build
         self.accepted = []
         self.refused = []
         self.ignored = []
         self.problems = []
+        self.copies = []
         banks = [bytearray(config.banks[0]), bytearray(config.banks[1])]
         self.epochs = [Epoch(0, 0, 0, Bank(build, banks[0]))]
 
-        # Order events by crossing, switches and copies ahead of deposits
+        # Order events by crossing, switches, resyncs and copies ahead of deposits
         events = []
         for index, crossing in enumerate(applies):
             heapq.heappush(events, (crossing, 1, index, "apply", None))
         for index, update in enumerate(updates):
             heapq.heappush(events, (update[0], 2, index, "update", update[1:]))
+        for index, crossing in enumerate(resyncs):
+            heapq.heappush(events, (crossing, 0, -1 - index, "resync", None))
+        for index, store in enumerate(stores):
+            heapq.heappush(events, (store[0], 3, index, "store", store[1:]))
+        self.registers = Registers(config.registers)
+        self.posted = 0
 
         live = 0
         drain_end = None
+        switch_at = None
         while events:
             crossing, _, index, kind, data = heapq.heappop(events)
             if kind == "update":
                 bank, offset, value = data
                 banks[bank][offset] = value
+            elif kind == "store":
+                phase, address, value = data
+                if switch_at is not None and crossing < switch_at and \
+                        XING_CYCLES * crossing + phase + STORE_DELAY_CYCLES >= XING_CYCLES * switch_at:
+                    self.problems.append(f"register write at {address:04x} in crossing {crossing} "
+                                         f"may commit on either side of crossing {switch_at}")
+                if address < LIVE_BASE and switch_at is not None and switch_at <= crossing < drain_end:
+                    # Held during the drain and committed after the copy
+                    self.posted += 1
+                    heapq.heappush(events, (drain_end, 3, index, "commit", data))
+                else:
+                    self.registers.write(banks[1 - live], address, value, self.problems)
+            elif kind == "commit":
+                _, address, value = data
+                self.registers.write(banks[1 - live], address, value, self.problems)
             elif kind == "switch":
                 live = 1 - live
                 self.epochs.append(Epoch(crossing, live, len(self.epochs),
                                          Bank(build, banks[live])))
             elif kind == "copy":
-                banks[1 - live][:] = banks[live]
+                if crossing == drain_end:
+                    banks[1 - live][:] = banks[live]
+                    self.copies.append(crossing)
+            elif kind == "resync":
+                # A resync ends a running drain at once and the copy follows
+                if drain_end is None or crossing >= drain_end:
+                    continue
+                if crossing <= switch_at:
+                    self.problems.append(f"resync in crossing {crossing} meets the switch "
+                                         f"in crossing {switch_at}")
+                    continue
+                drain_end = crossing
+                heapq.heappush(events, (crossing, 0, index, "copy", None))
             elif crossing < FIRST_LIVE:
                 self.ignored.append(crossing)
             elif drain_end is not None and crossing < drain_end:
@@ -334,6 +567,7 @@ class Schedule:
                 self.accepted.append(crossing)
                 first = crossing + APPLY_DELAY
                 drain_end = first + DRAIN_XINGS
+                switch_at = first
                 heapq.heappush(events, (first, 0, index, "switch", None))
                 heapq.heappush(events, (drain_end, 0, index, "copy", None))
         self.starts = [epoch.start for epoch in self.epochs]
@@ -342,9 +576,8 @@ class Schedule:
         for crossing, bank, offset, _ in updates:
             busy = [number for number in range(crossing - LATENCY, crossing + APPLY_DELAY + 1)
                     if number >= 0 and self.epoch_of(number).physical == bank]
-            copying = [start for start in self.starts[1:]
-                       if start + DRAIN_XINGS <= crossing
-                       <= start + DRAIN_XINGS + COPY_LIMIT_CYCLES // XING_CYCLES + 1]
+            copying = [start for start in self.copies
+                       if start <= crossing <= start + COPY_LIMIT_CYCLES // XING_CYCLES + 1]
             if busy or copying:
                 self.problems.append(f"deposit at bank {bank} offset {offset:x} in crossing "
                                      f"{crossing} touches a bank in use")
@@ -399,6 +632,11 @@ class Intake:
         self.masked_hits = 0
         self.early_transfers = 0
         self.accepted_hits = 0
+
+        # Drops of hits transferred in the crossing before a resync, which the
+        # flush may remove before they are counted
+        self.uncertain_late = 0
+        self.uncertain_out_of_window = 0
 
 
 class CrossingResult:
@@ -561,13 +799,58 @@ class Model:
         self.vote_cache = {}
         self.start_run()
 
-    def start_run(self, applies=(), updates=()):
-        """Restart the bank schedule for a new reset with its applies and deposits."""
-        self.schedule = Schedule(self.build, self.config, applies, updates)
+    def start_run(self, applies=(), updates=(), transfers=(), withheld=(), stores=()):
+        """Restart for a new reset with its applies, deposits, command transfers and
+        the crossings whose fit result the testbench withheld."""
+        config = self.config
+        self.commands = Commands(transfers, config.cal_delay())
+        self.timer = Timer(config.orbit_length(), config.bcr_value(), self.commands.bcr_acts)
+        self.withheld = set(withheld)
+        self.cal_flags = set(self.commands.cal_pulses)
+        self.orbit_errors = [acting for acting in self.commands.orbit_acts
+                             if self.timer.bcid(acting) != 0]
+        self.place_resyncs(config.watchdog())
+        # An apply logged both as an A record and as a command is one apply
+        self.applies = sorted(set(applies) | set(self.commands.applies))
+        self.schedule = Schedule(self.build, config, self.applies, updates, self.resyncs, stores)
+        self.schedule.problems[:0] = self.commands.problems
         self.bank = self.schedule.epochs[0].bank
         self.idle_cache = {}
         self.vote_cache = {}
         return self.schedule
+
+    def place_resyncs(self, margin):
+        """Merge command resyncs with the watchdog's, in crossing order."""
+        self.command_resyncs = list(self.commands.resyncs)
+        self.watchdog_resyncs = []
+        self.resyncs = sorted(self.command_resyncs)
+        if not margin:
+            return
+
+        # A withheld fit leaves its frame slot without a result; the watchdog
+        # sees it in the next crossing and resyncs in the one after, unless the
+        # crossing was no longer live by then
+        for crossing in sorted(self.withheld):
+            check = crossing + WATCHDOG_SLOT_DELAY
+            if crossing < self.first_live(check) or self.alignment_slot(crossing + LATENCY):
+                continue
+            self.watchdog_resyncs.append(check + 1)
+            self.resyncs = sorted(set(self.resyncs) | {check + 1})
+
+    def first_live(self, crossing):
+        """First live crossing of the reset or resync most recent at crossing."""
+        position = bisect.bisect_right(self.resyncs, crossing)
+        return self.resyncs[position - 1] if position else FIRST_LIVE
+
+    def alignment_slot(self, slot):
+        """True when the frame slot sent in crossing slot carries an alignment frame."""
+        if slot < FIRST_LIVE_SLOT:
+            return True
+        position = bisect.bisect_right(self.resyncs, slot)
+        return bool(position) and slot < self.resyncs[position - 1] + LATENCY
+
+    def discarded(self, crossing):
+        return crossing >= FIRST_LIVE and self.alignment_slot(crossing + LATENCY)
 
     def bank_of(self, crossing):
         return self.schedule.epoch_of(crossing).bank
@@ -585,6 +868,7 @@ class Model:
         single = self.bank if len(self.schedule.epochs) == 1 else None
         timer = self.timer
         open_clusters = [None] * self.build.layers
+        before_resync = {resync - 1 for resync in self.resyncs}
 
         for crossing, layer, strip, bcid, bcr in hits:
             if crossing < FIRST_LIVE:
@@ -594,16 +878,22 @@ class Model:
             lateness = timer.lateness(crossing, bcid, bcr)
             if lateness is None:
                 result.out_of_window_hits += 1
+                if crossing in before_resync:
+                    result.uncertain_out_of_window += 1
                 continue
             # Count a late hit of a crossing before the first live one as out of
             # window, because that crossing never had a window to be late for.
             owner = crossing - lateness
-            if owner < FIRST_LIVE:
+            if owner < (self.first_live(crossing) if self.resyncs else FIRST_LIVE):
                 result.out_of_window_hits += 1
+                if crossing in before_resync:
+                    result.uncertain_out_of_window += 1
                 continue
             if lateness >= LATE_LATENESS:
                 result.late_hits += 1
                 result.late_crossings.add(owner)
+                if crossing in before_resync:
+                    result.uncertain_late += 1
                 continue
 
             # Apply the strip mask of the crossing's bank
@@ -801,6 +1091,8 @@ class Model:
         flags = FLAG_LATE if number in intake.late_crossings else 0
         if self.schedule.first_of_epoch(number):
             flags |= FLAG_EPOCH
+        if number in self.cal_flags:
+            flags |= FLAG_CAL
 
         # Send an idle frame for an empty crossing
         if not clusters:
@@ -834,8 +1126,10 @@ class Model:
         if result.candidate_overflow:
             flags |= FLAG_CANDIDATES
 
-        # Fit in rank order
+        # Fit in rank order, unless the fit result never reached the framer
         for slope_bin, intercept_bin, _, _ in result.candidates:
+            if number in self.withheld:
+                break
             chosen = self.choose_hits(slope_bin, intercept_bin, hit_buffer, bank)
             segment = self.fit(slope_bin, intercept_bin, chosen, bank)
             if segment is not None:

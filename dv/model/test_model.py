@@ -358,9 +358,107 @@ def test_epoch():
     check("deposit into the live bank flagged", len(schedule.problems), 2)
 
 
+def test_fcmd_decode():
+    codewords = [msf.fcmd_encode(code) for code in range(16)]
+    check("codeword of apply", codewords[msf.FCMD_APPLY], 0x3C)
+    distances = [bin(a ^ b).count("1") for a in codewords for b in codewords if a != b]
+    check("codeword distance at least 4", min(distances), 4)
+    clean = [msf.fcmd_decode(word) for word in codewords]
+    check("clean codewords", clean, [(code, False) for code in range(16)])
+    single = {msf.fcmd_decode(word ^ 1 << bit) for word in codewords for bit in range(8)
+              if msf.fcmd_decode(word ^ 1 << bit)[0] != msf.fcmd_decode(word)[0]}
+    check("single errors corrected", single, set())
+    corrected = all(msf.fcmd_decode(word ^ 1 << bit)[1] for word in codewords for bit in range(8))
+    check("single errors counted", corrected, True)
+    double = {msf.fcmd_decode(word ^ (1 << first | 1 << second))
+              for word in codewords for first in range(8) for second in range(first + 1, 8)}
+    check("double errors dropped", double, {(None, False)})
+
+
+def test_commands():
+    encode = msf.fcmd_encode
+    transfers = [
+        (30, 0, encode(msf.FCMD_BCR)),
+        (70, 3, encode(msf.FCMD_ORBIT)),
+        (70, 5, encode(msf.FCMD_BCR)),
+        (72, 0, encode(msf.FCMD_BCR) ^ 0x40),
+        (74, 8, encode(msf.FCMD_ORBIT) ^ 0x41),
+        (76, 1, encode(7) ^ 0x02),
+        (78, 1, encode(msf.FCMD_CAL)),
+        (79, 1, encode(msf.FCMD_CAL)),
+        (84, 1, encode(msf.FCMD_CAL)),
+        (90, 2, encode(msf.FCMD_RESYNC)),
+        (95, 2, encode(msf.FCMD_APPLY)),
+    ]
+    commands = msf.Commands(transfers, cal_delay=4)
+    check("command counts", (commands.ignored, commands.corrected, commands.dropped), (1, 2, 4))
+    check("command actions", (commands.bcr_acts, commands.orbit_acts, commands.resyncs,
+                              commands.applies), ([74], [72], [92], [95]))
+    check("calibration pulses", (commands.cal_pulses, commands.cal_dropped), ([84, 90], [81]))
+
+    # Load the BCID and count crossing resets
+    timer = msf.Timer(40, 100, [74, 80])
+    check("bcid before a load", [timer.bcid(x) for x in (0, 39, 40, 73)], [0, 39, 0, 33])
+    check("bcid above the orbit", [timer.bcid(x) for x in (74, 75, 79, 80, 81)], [100, 0, 4, 100, 0])
+    check("bcr count", [timer.bcr(x) for x in (73, 74, 80)], [0, 1, 2])
+    timer = msf.Timer(3564, 100, [103 + 4 * load for load in range(9)])
+    check("bcr count wraps", timer.bcr(200), 1)
+    check("moved bcid", [timer.bcid(x) for x in range(101, 108)], [101, 102, 100, 101, 102, 103, 100])
+    check("lateness by pair", (timer.lateness(107, 101, 0), timer.lateness(107, 101, 1),
+                               timer.lateness(107, 100, 2), timer.lateness(107, 100, 1)),
+          (6, 3, 0, 4))
+
+
+def test_resync():
+    build = msf.BUILDS["small"]
+    config = make_config(build, [0] * 4, CUTS)
+    config.set_global_byte(msf.CAL_DELAY, 3)
+    model = msf.Model(build, config)
+    encode = msf.fcmd_encode
+    transfers = [(97, 0, encode(msf.FCMD_CAL)), (98, 4, encode(msf.FCMD_RESYNC))]
+    model.start_run(transfers=transfers)
+    check("resync crossing", model.resyncs, [100])
+    check("alignment slots", [model.alignment_slot(slot) for slot in (77, 78, 99, 100, 113, 114)],
+          [True, False, False, True, True, False])
+    check("first live", (model.first_live(99), model.first_live(100)), (64, 100))
+    check("discarded crossings", [model.discarded(n) for n in (85, 86, 99, 100)],
+          [False, True, True, False])
+    hits = [(99, 0, 5, 95, 0), (99, 1, 5, 92, 0), (100, 0, 6, 95, 0), (101, 2, 7, 101, 0),
+            (103, 0, 6, 100, 0)]
+    intake = model.intake(hits)
+    check("hits after a resync", (intake.out_of_window_hits, intake.late_hits,
+                                  intake.uncertain_late, sorted(intake.clusters)),
+          (1, 1, 1, [95, 100, 101]))
+    result = model.crossing(102, intake)
+    check("pending pulse kept", (result.flags, msf.decode_frame(build, result.words)["idle"]),
+          (msf.FLAG_CAL, 0))
+
+    # Withhold a fit result and let the watchdog resync
+    config.set_global_byte(msf.WATCHDOG, 1)
+    model = msf.Model(build, config)
+    model.start_run(withheld=[150])
+    check("watchdog resync", (model.watchdog_resyncs, model.resyncs), ([166], [166]))
+    model.start_run(transfers=[(140, 0, encode(msf.FCMD_RESYNC))], withheld=[135])
+    check("no watchdog resync for a discarded crossing", model.watchdog_resyncs, [])
+    config.set_global_byte(msf.WATCHDOG, 0)
+    model = msf.Model(build, config)
+    model.start_run(withheld=[150])
+    check("watchdog off", model.resyncs, [])
+
+    # End a drain by a resync and accept the next apply after the copy
+    config.banks[1][:] = config.banks[0]
+    model = msf.Model(build, config)
+    schedule = model.start_run(applies=[120, 187, 195],
+                               transfers=[(125, 0, encode(msf.FCMD_RESYNC))])
+    check("drain ended by a resync", (schedule.accepted, schedule.refused, schedule.copies),
+          ([120, 187], [195], [127, 203]))
+    check("no schedule problems", schedule.problems, [])
+
+
 def main():
     for test in (test_crc, test_alignment, test_small_frame, test_clusters, test_lateness,
-                 test_candidates, test_vote_random, test_fit, test_checker, test_epoch):
+                 test_candidates, test_vote_random, test_fit, test_checker, test_epoch,
+                 test_fcmd_decode, test_commands, test_resync):
         print(f"test: {test.__name__}")
         try:
             test()

@@ -24,6 +24,23 @@ TESTS = (
     "loss",
     "efficiency",
     "epoch",
+    "fcmd",
+    "bcr_move",
+    "orbit",
+    "resync",
+    "watchdog_burst",
+    "watchdog_stall",
+    "calibration",
+    "epoch_resync",
+    "regs",
+    "reset_alone",
+    "reset_ports",
+    "epoch_double",
+    "epoch_partial",
+    "epoch_rewrite",
+    "upsets",
+    "accumulator_upsets",
+    "dr5_upsets",
 )
 
 # Bank layout offsets
@@ -42,7 +59,25 @@ COEF_STRIDE = 16
 
 # Global registers
 ORBIT_LENGTH = 0x8004
+BCR_VALUE = 0x8006
+CAL_DELAY = 0x8008
+WATCHDOG = 0x8009
 SHORT_ORBIT = 16
+
+# Global registers of the command tests, per build where they differ
+COMMAND_GLOBALS = {
+    "fcmd": {CAL_DELAY: 3},
+    "bcr_move": {BCR_VALUE: 100},
+    "orbit": {ORBIT_LENGTH: 40, BCR_VALUE: {"large": 39, "small": 45}},
+    "resync": {CAL_DELAY: 6},
+    "watchdog_burst": {WATCHDOG: 1},
+    "watchdog_stall": {WATCHDOG: 2},
+    "calibration": {CAL_DELAY: {"large": 5, "small": 0}},
+}
+
+# Tests that start with the shadow bank equal to the live bank
+BOTH_BANKS = ("epoch", "fcmd", "epoch_resync", "regs", "reset_alone", "reset_ports", "epoch_double",
+              "epoch_partial", "epoch_rewrite")
 
 SLOPE_LIMIT = 8  # 1/8 strips per z unit at 45 degrees
 PITCH_Z = 32
@@ -141,6 +176,12 @@ def generate(build, test, seed):
     if test == "orbit_wrap":
         globals_[ORBIT_LENGTH] = SHORT_ORBIT & 0xFF
         globals_[ORBIT_LENGTH + 1] = SHORT_ORBIT >> 8
+    for address, value in COMMAND_GLOBALS.get(test, {}).items():
+        if isinstance(value, dict):
+            value = value[build]
+        globals_[address] = value & 0xFF
+        if address in (ORBIT_LENGTH, BCR_VALUE):
+            globals_[address + 1] = value >> 8
 
     return bank, globals_
 
@@ -157,7 +198,7 @@ def main():
     bank, globals_ = generate(args.build, args.test, args.seed)
     with open(args.out, "w", encoding="ascii") as out:
         # Start the epoch test with the shadow equal to the live bank
-        physical_banks = (0, 1) if args.test == "epoch" else (0,)
+        physical_banks = (0, 1) if args.test in BOTH_BANKS else (0,)
         for physical in physical_banks:
             for address in sorted(bank):
                 if bank[address]:

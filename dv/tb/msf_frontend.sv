@@ -18,19 +18,25 @@ module msf_frontend #(
 
   import msf_tb_pkg::*;
 
+  localparam int NoDeadline = -1;
+  localparam int WindowLast = 62;
+
   typedef struct {
     int first_strip;
     int last_strip;
     int bcid;
     int bcr;
     int release_cycle;
+    int deadline;
+    int order;
   } cluster_t;
 
-  // One queue per layer, in release order
+  // One queue per layer, a started cluster at the head
   cluster_t layer_queue[NUM_LAYERS][$];
   int next_strip[NUM_LAYERS];
   bit started[NUM_LAYERS];
   int current_layer[NUM_PORTS];
+  int push_count;
 
   // Port statistics
   int transfers[NUM_PORTS];
@@ -38,24 +44,156 @@ module msf_frontend #(
   int longest_stall[NUM_PORTS];
   int last_transfer_cycle[NUM_PORTS];
 
+  // Lateness contract statistics
+  int late_strips;
+  int advanced_clusters;
+  int advanced_cycles;
+  int largest_advance;
+  int unmet_clusters;
+
+  // Cycles left between release and deadline, or the release for clusters sent late on purpose
+  function automatic int urgency(cluster_t item);
+    int width = item.last_strip - item.first_strip + 1;
+    if (item.deadline == NoDeadline || item.release_cycle + width - 1 > item.deadline) begin
+      return item.release_cycle;
+    end
+    return item.deadline;
+  endfunction
+
+  function automatic bit on_time(cluster_t item);
+    return item.deadline != NoDeadline &&
+        item.release_cycle + item.last_strip - item.first_strip <= item.deadline;
+  endfunction
+
+  // Order two clusters by deadline, then by push order
+  function automatic bit sooner(cluster_t first, cluster_t second);
+    if (urgency(first) != urgency(second)) return urgency(first) < urgency(second);
+    return first.order < second.order;
+  endfunction
+
+  // Count on-time clusters of a port that miss their deadline with ready held high
+  // The replay follows the same choice as the driver below, so it is exact while the
+  // block keeps ready high.
+  function automatic int replay_misses(int port);
+    cluster_t items[$];
+    int item_layer[$];
+    int strips_left[$];
+    bit item_started[$];
+    int now = int'(cycle_count);
+    int misses = 0;
+    int remaining = 0;
+    int chosen;
+    int earliest;
+
+    // Copy the queues of the port's layers
+    for (int local_layer = 0; local_layer < 2; local_layer++) begin
+      int layer = 2 * port + local_layer;
+      if (layer >= NUM_LAYERS) continue;
+      foreach (layer_queue[layer][i]) begin
+        items.push_back(layer_queue[layer][i]);
+        item_layer.push_back(layer);
+        item_started.push_back(i == 0 && started[layer]);
+        strips_left.push_back((i == 0 && started[layer]) ?
+                                  layer_queue[layer][i].last_strip - next_strip[layer] + 1 :
+                                  layer_queue[layer][i].last_strip -
+                                  layer_queue[layer][i].first_strip + 1);
+        remaining++;
+      end
+    end
+
+    // Retire the strip presented in this cycle
+    if (!rst && current_layer[port] >= 0) begin
+      foreach (items[i]) begin
+        if (item_layer[i] == current_layer[port] && item_started[i]) begin
+          strips_left[i]--;
+          if (strips_left[i] == 0) begin
+            remaining--;
+            item_started[i] = 0;
+            if (on_time(items[i]) && now > items[i].deadline) misses++;
+          end
+        end
+      end
+    end
+
+    // Step cycle by cycle until every cluster has left
+    while (remaining > 0) begin
+      now++;
+      chosen = -1;
+      earliest = -1;
+      foreach (items[i]) begin
+        bit layer_busy = 0;
+        if (strips_left[i] == 0) continue;
+        if (!item_started[i]) begin
+          foreach (items[j]) if (item_started[j] && item_layer[j] == item_layer[i]) layer_busy = 1;
+          if (layer_busy) continue;
+          if (items[i].release_cycle > now) begin
+            if (earliest < 0 || items[i].release_cycle < earliest)
+              earliest = items[i].release_cycle;
+            continue;
+          end
+        end
+        if (chosen < 0 || sooner(items[i], items[chosen])) chosen = i;
+      end
+      if (chosen < 0) begin
+        if (earliest > now) now = earliest - 1;
+        continue;
+      end
+      item_started[chosen] = 1;
+      strips_left[chosen]--;
+      if (strips_left[chosen] == 0) begin
+        remaining--;
+        item_started[chosen] = 0;
+        if (on_time(items[chosen]) && now > items[chosen].deadline) misses++;
+      end
+    end
+    return misses;
+  endfunction
+
   // Queue one cluster for its layer
+  // A cluster that would make its port miss a deadline is released earlier, down to the
+  // start of its crossing, so the jitter is bounded by the time the port queue leaves.
   function automatic void push_cluster(int layer, int first_strip, int last_strip, int bcid,
-                                       int bcr, int release_cycle);
+                                       int bcr, int release_cycle, int deadline = NoDeadline);
     cluster_t item;
+    int port = layer / 2;
     int position;
+    int misses_before;
+    int earliest_release;
+    int original_release = release_cycle;
+
     item.first_strip = first_strip;
     item.last_strip = last_strip;
     item.bcid = bcid;
     item.bcr = bcr;
     item.release_cycle = release_cycle;
+    item.deadline = deadline;
+    item.order = push_count;
+    push_count++;
 
-    // Keep a started cluster at the head so its strips stay together
+    misses_before = on_time(item) ? replay_misses(port) : 0;
     position = layer_queue[layer].size();
-    while (position > (started[layer] ? 1 : 0) &&
-           layer_queue[layer][position-1].release_cycle > release_cycle) begin
-      position--;
+    layer_queue[layer].push_back(item);
+    if (!on_time(item)) return;
+
+    // Pull the release earlier until the port meets every deadline again
+    earliest_release = deadline - WindowLast;
+    if (earliest_release < int'(cycle_count) + 1) earliest_release = int'(cycle_count) + 1;
+    while (replay_misses(port) > misses_before) begin
+      if (layer_queue[layer][position].release_cycle <= earliest_release) begin
+        layer_queue[layer][position].release_cycle = original_release;
+        unmet_clusters++;
+        $display("frontend: port %0d cannot meet deadline %0d of a cluster pushed in cycle %0d",
+                 port, deadline, cycle_count);
+        return;
+      end
+      layer_queue[layer][position].release_cycle--;
     end
-    layer_queue[layer].insert(position, item);
+    if (layer_queue[layer][position].release_cycle != original_release) begin
+      advanced_clusters++;
+      advanced_cycles += original_release - layer_queue[layer][position].release_cycle;
+      if (original_release - layer_queue[layer][position].release_cycle > largest_advance)
+        largest_advance = original_release - layer_queue[layer][position].release_cycle;
+    end
   endfunction
 
   // Drop everything queued or presented
@@ -74,12 +212,27 @@ module msf_frontend #(
     return total;
   endfunction
 
+  // Print the lateness contract figures
+  function automatic void report();
+    $display("frontend: %0d strips after their window, %0d clusters released earlier",
+             late_strips, advanced_clusters);
+    $display("frontend: %0d cycles of jitter removed, at most %0d from one cluster",
+             advanced_cycles, largest_advance);
+    $display("frontend: %0d clusters whose port could not meet the deadline", unmet_clusters);
+  endfunction
+
   initial begin
     s_hit_valid = '0;
     s_hit_layer = '0;
     s_hit_strip = '0;
-    s_hit_bcid  = '0;
-    s_hit_bcr   = '0;
+    s_hit_bcid = '0;
+    s_hit_bcr = '0;
+    push_count = 0;
+    late_strips = 0;
+    advanced_clusters = 0;
+    advanced_cycles = 0;
+    largest_advance = 0;
+    unmet_clusters = 0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       current_layer[port] = -1;
       transfers[port] = 0;
@@ -97,9 +250,10 @@ module msf_frontend #(
   always @(posedge clk) begin
     int next_cycle;
     int layer;
-    int candidates[2];
-    int count;
+    int chosen_layer;
+    int chosen_index;
     cluster_t head;
+    cluster_t picked;
 
     next_cycle = rst ? 0 : int'(cycle_count) + 1;
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -111,6 +265,7 @@ module msf_frontend #(
           head  = layer_queue[layer][0];
           $fdisplay(log_fd, "H %0d %0d %0d %0h %0h %0h", cycle_count / XingCycles, port, layer,
                     next_strip[layer], head.bcid, head.bcr);
+          if (on_time(head) && int'(cycle_count) > head.deadline) late_strips++;
           transfers[port]++;
           last_transfer_cycle[port] = cycle_count;
           stall_cycles[port] = 0;
@@ -127,20 +282,32 @@ module msf_frontend #(
         end
       end
 
-      // Pick the next hit among the two layers of the port
+      // Pick the most urgent released cluster of the two layers
       if (current_layer[port] < 0) begin
-        count = 0;
+        chosen_layer = -1;
+        chosen_index = -1;
         for (int local_layer = 0; local_layer < 2; local_layer++) begin
           layer = 2 * port + local_layer;
-          if (layer < NUM_LAYERS && layer_queue[layer].size() > 0 &&
-              layer_queue[layer][0].release_cycle <= next_cycle) begin
-            candidates[count] = layer;
-            count++;
+          if (layer >= NUM_LAYERS) continue;
+          foreach (layer_queue[layer][i]) begin
+            if (started[layer] && i > 0) break;
+            if (!started[layer] && layer_queue[layer][i].release_cycle > next_cycle) continue;
+            if (chosen_layer < 0 || sooner(layer_queue[layer][i], picked)) begin
+              chosen_layer = layer;
+              chosen_index = i;
+              picked = layer_queue[layer][i];
+            end
           end
         end
-        if (count > 0) begin
-          layer = candidates[(count>1)?$urandom_range(1, 0) : 0];
+
+        // Move a new cluster to the head of its layer
+        if (chosen_layer >= 0) begin
+          layer = chosen_layer;
           if (!started[layer]) begin
+            if (chosen_index > 0) begin
+              layer_queue[layer].delete(chosen_index);
+              layer_queue[layer].push_front(picked);
+            end
             started[layer] = 1;
             next_strip[layer] = layer_queue[layer][0].first_strip;
           end

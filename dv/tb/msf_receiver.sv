@@ -18,6 +18,11 @@ module msf_receiver #(
 
   // Settings from the test
   int orbit_length = DefaultOrbit;
+
+  // Crossing resets and resyncs announced by the test, as acting crossings in ascending order
+  int bcr_value = 0;
+  int bcr_loads[$];
+  int resyncs[$];
   int queue_clean_from = -1;
 
   // Alignment search
@@ -51,6 +56,31 @@ module msf_receiver #(
     return -1;
   endfunction
 
+  // BCID that a crossing carries after the announced crossing resets
+  function automatic int expected_bcid(int xing);
+    int load = -1;
+    foreach (bcr_loads[index]) if (bcr_loads[index] <= xing) load = bcr_loads[index];
+    if (load < 0) return xing % orbit_length;
+    if (bcr_value < orbit_length) return (bcr_value + xing - load) % orbit_length;
+    if (xing == load) return bcr_value;
+    return (xing - load - 1) % orbit_length;
+  endfunction
+
+  // BCR count of a crossing
+  function automatic int expected_bcr(int xing);
+    int count = 0;
+    foreach (bcr_loads[index]) if (bcr_loads[index] <= xing) count++;
+    return count % 8;
+  endfunction
+
+  // Slots that carry alignment frames after a resync
+  function automatic bit resync_slot(int xing);
+    foreach (resyncs[index]) begin
+      if (xing >= resyncs[index] && xing < resyncs[index] + FrameDelay) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic void fail(string message);
     receiver_errors++;
     tb_error($sformatf("receiver: crossing %0d: %s", slot_xing, message));
@@ -77,7 +107,7 @@ module msf_receiver #(
     int count;
     int flags;
     bit idle;
-    int expected_bcid;
+    int carried_bcid;
     logic [15:0] crc;
     logic [31:0] header;
     logic [31:0] second;
@@ -105,8 +135,8 @@ module msf_receiver #(
     if (crc != 16'(words[8])) fail($sformatf("CRC %04h, expected %04h", 16'(words[8]), crc));
 
     // Check the BCID against the crossing fourteen slots back
-    expected_bcid = (slot_xing - FrameDelay) % orbit_length;
-    if (bcid != expected_bcid) fail($sformatf("BCID %0d, expected %0d", bcid, expected_bcid));
+    carried_bcid = expected_bcid(slot_xing - FrameDelay);
+    if (bcid != carried_bcid) fail($sformatf("BCID %0d, expected %0d", bcid, carried_bcid));
 
     // Check the header fields
     if (flags[7]) fail("flag bit 7 set");
@@ -132,7 +162,7 @@ module msf_receiver #(
     for (int word = 0; word < FrameWords; word++) begin
       if (words[word] != align_word(word)) alignment = 0;
     end
-    if (slot_xing < FirstFrameXing) begin
+    if (slot_xing < FirstFrameXing || resync_slot(slot_xing)) begin
       if (!alignment) fail("expected an alignment frame");
       align_frames++;
     end else if (!words[0][LINK_W-1]) begin
@@ -169,6 +199,8 @@ module msf_receiver #(
     if (rst) begin
       locked = 0;
       align_run = 0;
+      bcr_loads.delete();
+      resyncs.delete();
     end else begin
       phase = cycle_count % XingCycles;
       slot_xing = cycle_count / XingCycles;

@@ -12,11 +12,15 @@ module tb_top #(
 );
 
   import msf_tb_pkg::*;
+  import msf_ecc_pkg::*;
 
   localparam integer STRIP_W = $clog2(NUM_STRIPS);
   localparam integer OFFSET_W = STRIP_W + 4;
   localparam integer NUM_MASKS = 1 << NUM_LAYERS;
   localparam integer MASK_WORDS = NUM_STRIPS / 32;
+  localparam integer MaskCodeW = MaskDataW + MaskCheckW;
+  localparam integer OffsetCodeW = OFFSET_W + OffsetCheckW;
+  localparam integer CoefCodeW = CoefDataW + CoefCheckW;
   localparam integer BANK_BYTES = 16384;
   localparam integer NUM_COUNTERS = 20;
   localparam integer MAX_DUPLICATES = (HB_SLOTS < 10) ? HB_SLOTS : 10;
@@ -33,6 +37,20 @@ module tb_top #(
   localparam integer AddrQualChi2 = 'h0615;
   localparam integer AddrCoef = 'h1000;
   localparam integer AddrOrbitLength = 'h04;
+  localparam integer AddrBcrValue = 'h06;
+  localparam integer AddrCalDelay = 'h08;
+  localparam integer AddrWatchdog = 'h09;
+
+  // I2C target address on the strap pins
+  localparam bit [6:0] I2cAddress = 7'h2A;
+
+  // Fast command codes
+  localparam integer CodeBcr = 1;
+  localparam integer CodeOrbit = 2;
+  localparam integer CodeApply = 3;
+  localparam integer CodeCal = 4;
+  localparam integer CodeResync = 5;
+  localparam integer CommandDelay = 2;
 
   // Counter indices
   localparam integer CntLate = 0;
@@ -41,8 +59,16 @@ module tb_top #(
   localparam integer CntHitbufOverflows = 3;
   localparam integer CntForcedCloses = 4;
   localparam integer CntQueueParity = 6;
+  localparam integer CntPipeParity = 7;
+  localparam integer CntCellParity = 8;
   localparam integer CntApplies = 12;
   localparam integer CntAppliesRefused = 13;
+  localparam integer CntResyncs = 14;
+  localparam integer CntWatchdogResyncs = 15;
+  localparam integer CntFcmdCorrected = 16;
+  localparam integer CntFcmdDropped = 17;
+  localparam integer CntOrbits = 18;
+  localparam integer CntOrbitErrors = 19;
 
   // Stimulus timing
   localparam integer FirstLiveXing = InitXings;
@@ -71,7 +97,11 @@ module tb_top #(
   wire [NUM_PORTS*3-1:0] s_hit_bcr;
   wire [LINK_W-1:0] m_link_data;
   wire i2c_sda_oe;
+  wire i2c_scl;
+  wire i2c_sda;
   wire cal_pulse;
+  wire s_fcmd_valid;
+  wire [7:0] s_fcmd_data;
 
   msf_top #(
       .NUM_LAYERS(NUM_LAYERS),
@@ -92,12 +122,12 @@ module tb_top #(
       .s_hit_bcid(s_hit_bcid),
       .s_hit_bcr(s_hit_bcr),
       .m_link_data(m_link_data),
-      .s_fcmd_valid(1'b0),
-      .s_fcmd_data(8'h00),
-      .i2c_scl(1'b1),
-      .i2c_sda(1'b1),
+      .s_fcmd_valid(s_fcmd_valid),
+      .s_fcmd_data(s_fcmd_data),
+      .i2c_scl(i2c_scl),
+      .i2c_sda(i2c_sda),
       .i2c_sda_oe(i2c_sda_oe),
-      .i2c_addr(7'h2A),
+      .i2c_addr(I2cAddress),
       .cal_pulse(cal_pulse)
   );
 
@@ -117,6 +147,25 @@ module tb_top #(
       .s_hit_bcr(s_hit_bcr)
   );
 
+  msf_i2c_controller #(
+      .TARGET_ADDRESS(I2cAddress)
+  ) u_i2c (
+      .clk(clk),
+      .rst(rst),
+      .cycle_count(cycle_count),
+      .scl(i2c_scl),
+      .sda(i2c_sda),
+      .sda_oe(i2c_sda_oe)
+  );
+
+  msf_fcmd_source u_fcmd (
+      .clk(clk),
+      .rst(rst),
+      .cycle_count(cycle_count),
+      .s_fcmd_valid(s_fcmd_valid),
+      .s_fcmd_data(s_fcmd_data)
+  );
+
   msf_receiver #(
       .LINK_W(LINK_W),
       .NUM_SEGMENTS(NUM_SEGMENTS)
@@ -125,6 +174,17 @@ module tb_top #(
       .rst(rst),
       .cycle_count(cycle_count),
       .m_link_data(m_link_data)
+  );
+
+  msf_upset #(
+      .NUM_LAYERS(NUM_LAYERS),
+      .NUM_STRIPS(NUM_STRIPS),
+      .NUM_SLOPES(NUM_SLOPES),
+      .NUM_BINS(NUM_BINS)
+  ) u_upset (
+      .clk(clk),
+      .rst(rst),
+      .cycle_count(cycle_count)
   );
 
   bind msf_top msf_top_checker #(
@@ -140,7 +200,8 @@ module tb_top #(
       .s_hit_strip(s_hit_strip),
       .s_hit_bcid(s_hit_bcid),
       .s_hit_bcr(s_hit_bcr),
-      .m_link_data(m_link_data)
+      .m_link_data(m_link_data),
+      .resync_load(resync_load)
   );
 
   // Report the first changes of the loss counters
@@ -161,6 +222,14 @@ module tb_top #(
     end
   end
 
+  // Count vote cycles taken by the sweep
+  int vote_stall_cycles = 0;
+
+  always @(posedge clk) begin
+    if (!rst && cycle_count >= XingCycles * FirstLiveXing && dut.u_voter.vote_stall)
+      vote_stall_cycles++;
+  end
+
   // Test settings
   string test_name;
   string config_path;
@@ -173,6 +242,9 @@ module tb_top #(
   bit [7:0] global_byte[256];
   bit global_listed[256];
   int orbit_length;
+  int bcr_value;
+  int cal_delay;
+  int watchdog_margin;
 
   // Geometry read back from the image
   int z_pos[NUM_LAYERS];
@@ -231,6 +303,9 @@ module tb_top #(
     if (global_listed[AddrOrbitLength] || global_listed[AddrOrbitLength+1]) begin
       orbit_length = int'({global_byte[AddrOrbitLength+1][3:0], global_byte[AddrOrbitLength]});
     end
+    bcr_value = int'({global_byte[AddrBcrValue+1][3:0], global_byte[AddrBcrValue]});
+    cal_delay = int'(global_byte[AddrCalDelay]);
+    watchdog_margin = int'(global_byte[AddrWatchdog]);
     $display("tb: configuration %s read, orbit length %0d", config_path, orbit_length);
   endtask
 
@@ -243,14 +318,31 @@ module tb_top #(
     return int'($signed(raw[OFFSET_W-1:0]));
   endfunction
 
+  // Deposit all three copies of a voted register, because the vote would
+  // otherwise write back the old value
+`define MSF_DEPOSIT_VOTED(REG, SEL, VALUE) \
+  begin \
+    REG.u_copy_a.value_reg SEL = VALUE; \
+    REG.u_copy_b.value_reg SEL = VALUE; \
+    REG.u_copy_c.value_reg SEL = VALUE; \
+  end
+
   // Deposit the global registers that the test sets
   task automatic load_globals();
     if (orbit_length != DefaultOrbit) begin
-      dut.u_config.orbit_length_reg = 12'(orbit_length);
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_orbit_length, , 12'(orbit_length))
       $display("tb: orbit length %0d deposited in crossing %0d phase %0d", orbit_length,
                cycle_count / XingCycles, cycle_count % XingCycles);
     end
+    if (bcr_value != 0) `MSF_DEPOSIT_VOTED(dut.u_config.u_bcr_value, , 12'(bcr_value))
+    if (cal_delay != 0) `MSF_DEPOSIT_VOTED(dut.u_config.u_cal_delay, , 8'(cal_delay))
+    if (watchdog_margin != 0) `MSF_DEPOSIT_VOTED(dut.u_config.u_watchdog, , 8'(watchdog_margin))
+    if (bcr_value != 0 || cal_delay != 0 || watchdog_margin != 0) begin
+      $display("tb: BCR_VALUE %0d, CAL_DELAY %0d, WATCHDOG %0d deposited", bcr_value, cal_delay,
+               watchdog_margin);
+    end
     u_receiver.orbit_length = orbit_length;
+    u_receiver.bcr_value = bcr_value;
   endtask
 
   // Deposit both banks into the configuration arrays
@@ -265,33 +357,36 @@ module tb_top #(
           for (int byte_index = 0; byte_index < 4; byte_index++) begin
             mask_word[8*byte_index+:8] = bank_byte[bank][AddrMask+64*layer+4*word+byte_index];
           end
-          dut.u_config.mask_mem[(bank*NUM_LAYERS+layer)*MASK_WORDS+word] = mask_word;
+          dut.u_config.u_tables.mask_mem[(bank*NUM_LAYERS+layer)*MASK_WORDS+word] = MaskCodeW'(
+              encode(MaxDataW'(mask_word), MaskDataW, MaskCheckW));
         end
 
         // Deposit offsets
         for (int slope = 0; slope < NUM_SLOPES; slope++) begin
-          dut.u_config.offset_mem[(bank*NUM_LAYERS+layer)*NUM_SLOPES+slope] =
-              OFFSET_W'(offset_value(bank, layer, slope));
+          dut.u_config.u_tables.offset_mem[(bank*NUM_LAYERS+layer)*NUM_SLOPES+slope] =
+              OffsetCodeW'(encode(MaxDataW'(OFFSET_W'(offset_value(bank, layer, slope))), OFFSET_W,
+                                  OffsetCheckW));
         end
 
         // Deposit z positions
-        dut.u_config.z_pos_reg[(bank*NUM_LAYERS+layer)*8+:8] = bank_byte[bank][AddrZ+layer];
+        `MSF_DEPOSIT_VOTED(dut.u_config.u_z_pos, [(bank*NUM_LAYERS+layer)*8+:8], bank_byte[bank][AddrZ+layer])
       end
 
       // Deposit cuts
-      dut.u_config.threshold_reg[4*bank+:4] = bank_byte[bank][AddrThreshold][3:0];
-      dut.u_config.cluster_width_reg[4*bank+:4] = bank_byte[bank][AddrClusterWidth][3:0];
-      dut.u_config.road_width_reg[8*bank+:8] = bank_byte[bank][AddrRoadWidth];
-      dut.u_config.min_layers_reg[4*bank+:4] = bank_byte[bank][AddrMinLayers][3:0];
-      dut.u_config.qual_layers_reg[4*bank+:4] = bank_byte[bank][AddrQualLayers][3:0];
-      dut.u_config.qual_chi2_reg[8*bank+:8] = bank_byte[bank][AddrQualChi2];
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_threshold, [4*bank+:4], bank_byte[bank][AddrThreshold][3:0])
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_cluster_width, [4*bank+:4], bank_byte[bank][AddrClusterWidth][3:0])
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_road_width, [8*bank+:8], bank_byte[bank][AddrRoadWidth])
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_min_layers, [4*bank+:4], bank_byte[bank][AddrMinLayers][3:0])
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_qual_layers, [4*bank+:4], bank_byte[bank][AddrQualLayers][3:0])
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_qual_chi2, [8*bank+:8], bank_byte[bank][AddrQualChi2])
 
       // Deposit coefficients
       for (int mask = 0; mask < NUM_MASKS; mask++) begin
         for (int byte_index = 0; byte_index < 15; byte_index++) begin
           coef_word[8*byte_index+:8] = bank_byte[bank][AddrCoef+16*mask+byte_index];
         end
-        dut.u_config.u_coef_ram.mem[bank*NUM_MASKS+mask] = coef_word;
+        dut.u_config.u_coef.u_coef_ram.mem[bank*NUM_MASKS+mask] = CoefCodeW'(
+            encode(MaxDataW'(coef_word), CoefDataW, CoefCheckW));
       end
     end
     $display("tb: tables deposited in crossing %0d phase %0d", cycle_count / XingCycles,
@@ -316,33 +411,36 @@ module tb_top #(
       for (int byte_index = 0; byte_index < 4; byte_index++) begin
         mask_word[8*byte_index+:8] = bank_byte[bank][base+byte_index];
       end
-      dut.u_config.mask_mem[(bank*NUM_LAYERS+layer)*MASK_WORDS+(offset%64)/4] = mask_word;
+      dut.u_config.u_tables.mask_mem[(bank*NUM_LAYERS+layer)*MASK_WORDS+(offset%64)/4] = MaskCodeW'(
+          encode(MaxDataW'(mask_word), MaskDataW, MaskCheckW));
     end else if (offset < AddrZ) begin
       item = (offset - AddrOffset) / 2;
       layer = item / 64;
       if (layer >= NUM_LAYERS || item % 64 >= NUM_SLOPES) return;
-      dut.u_config.offset_mem[(bank*NUM_LAYERS+layer)*NUM_SLOPES+item%64] =
-          OFFSET_W'(offset_value(bank, layer, item % 64));
+      dut.u_config.u_tables.offset_mem[(bank*NUM_LAYERS+layer)*NUM_SLOPES+item%64] =
+          OffsetCodeW'(encode(MaxDataW'(OFFSET_W'(offset_value(bank, layer, item % 64))), OFFSET_W,
+                              OffsetCheckW));
     end else if (offset < AddrZ + NUM_LAYERS) begin
-      dut.u_config.z_pos_reg[(bank*NUM_LAYERS+offset-AddrZ)*8+:8] = 8'(value);
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_z_pos, [(bank*NUM_LAYERS+offset-AddrZ)*8+:8], 8'(value))
     end else if (offset == AddrThreshold) begin
-      dut.u_config.threshold_reg[4*bank+:4] = 4'(value);
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_threshold, [4*bank+:4], 4'(value))
     end else if (offset == AddrClusterWidth) begin
-      dut.u_config.cluster_width_reg[4*bank+:4] = 4'(value);
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_cluster_width, [4*bank+:4], 4'(value))
     end else if (offset == AddrRoadWidth) begin
-      dut.u_config.road_width_reg[8*bank+:8] = 8'(value);
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_road_width, [8*bank+:8], 8'(value))
     end else if (offset == AddrMinLayers) begin
-      dut.u_config.min_layers_reg[4*bank+:4] = 4'(value);
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_min_layers, [4*bank+:4], 4'(value))
     end else if (offset == AddrQualLayers) begin
-      dut.u_config.qual_layers_reg[4*bank+:4] = 4'(value);
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_qual_layers, [4*bank+:4], 4'(value))
     end else if (offset == AddrQualChi2) begin
-      dut.u_config.qual_chi2_reg[8*bank+:8] = 8'(value);
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_qual_chi2, [8*bank+:8], 8'(value))
     end else if (offset >= AddrCoef && offset < AddrCoef + 16 * NUM_MASKS && offset % 16 < 15) begin
       base = offset - offset % 16;
       for (int byte_index = 0; byte_index < 15; byte_index++) begin
         coef_word[8*byte_index+:8] = bank_byte[bank][base+byte_index];
       end
-      dut.u_config.u_coef_ram.mem[bank*NUM_MASKS+(offset-AddrCoef)/16] = coef_word;
+      dut.u_config.u_coef.u_coef_ram.mem[bank*NUM_MASKS+(offset-AddrCoef)/16] = CoefCodeW'(
+          encode(MaxDataW'(coef_word), CoefDataW, CoefCheckW));
     end
   endtask
 
@@ -392,8 +490,13 @@ module tb_top #(
     return int'(cycle_count) / XingCycles;
   endfunction
 
+  // Pair that a crossing carries, after the crossing resets that the test has sent
   function automatic int bcid_of(int xing);
-    return xing % orbit_length;
+    return u_receiver.expected_bcid(xing);
+  endfunction
+
+  function automatic int bcr_of(int xing);
+    return u_receiver.expected_bcr(xing);
   endfunction
 
   function automatic int random_range(int low, int high);
@@ -433,7 +536,8 @@ module tb_top #(
     if (first_strip < 0) first_strip = 0;
     if (last_strip > NUM_STRIPS - 1) last_strip = NUM_STRIPS - 1;
     if (last_strip < first_strip) return;
-    u_frontend.push_cluster(layer, first_strip, last_strip, bcid_of(xing), 0, release_at);
+    u_frontend.push_cluster(layer, first_strip, last_strip, bcid_of(xing), bcr_of(xing), release_at,
+                            XingCycles * xing + WindowCycles - 1);
     clusters_sent++;
     if (xing > last_tag_xing) last_tag_xing = xing;
   endfunction
@@ -745,7 +849,15 @@ module tb_top #(
   // Test: Poisson occupancy with no loss
   task automatic test_loss();
     int count;
+    bit writes_done = 0;
 
+    // Keep shadow table writes going over I2C for the whole run
+    fork
+      begin
+        loss_shadow_writes(FirstTrafficXing + crossings);
+        writes_done = 1;
+      end
+    join_none
 
     for (int xing = FirstTrafficXing; xing < FirstTrafficXing + crossings; xing++) begin
       wait_xing(xing);
@@ -759,18 +871,29 @@ module tb_top #(
       send_noise(xing, random_range(0, NUM_LAYERS - 1), MaxJitter, 1);
       if (xing % 10000 == 0) $display("tb: crossing %0d", xing);
     end
+    wait (writes_done);
     finish_traffic();
 
-    // Late hits are the front end's own when the block never held a port
+    // Fail on any hit held back, sent late or dropped
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (u_frontend.longest_stall[port] != 0)
         tb_error($sformatf("port %0d held for %0d cycles", port, u_frontend.longest_stall[port]));
     end
-    $display("tb: %0d hits sent late by the front end", counter(CntLate) + counter(CntOutOfWindow));
+    u_frontend.report();
+    if (u_frontend.late_strips != 0 || u_frontend.unmet_clusters != 0) begin
+      tb_error($sformatf("front end missed its window: %0d strips, %0d clusters",
+                         u_frontend.late_strips, u_frontend.unmet_clusters));
+    end
+    $display("tb: %0d cycles with vote_stall", vote_stall_cycles);
+    if (vote_stall_cycles != 0) tb_error($sformatf("sweep took %0d vote cycles", vote_stall_cycles));
+    expect_zero(CntLate, "LATE_HITS");
+    expect_zero(CntOutOfWindow, "OUT_OF_WINDOW_HITS");
     expect_zero(CntQueueDrops, "QUEUE_DROPS");
     expect_zero(CntHitbufOverflows, "HITBUF_OVERFLOWS");
     expect_zero(CntForcedCloses, "FORCED_CLOSES");
     expect_zero(CntQueueParity, "QUEUE_PARITY_DROPS");
+    expect_zero(CntPipeParity, "PIPE_PARITY_DROPS");
+    expect_zero(CntCellParity, "CELL_PARITY_ERRORS");
   endtask
 
   // Test: efficiency at 5 percent noise
@@ -854,6 +977,991 @@ module tb_top #(
     end
   endtask
 
+  // Crossings in which the test has sent a fast command
+  bit command_sent[int];
+
+  // Send a fast command and announce to the receiver the crossing reset or resync it makes.
+  // A crossing reset or resync acts when it is the first command of its crossing after
+  // initialization and has at most one flipped bit.
+  function automatic void send_command(int xing, int phase, int code, int flip = 0);
+    bit acts = xing >= FirstLiveXing && !command_sent.exists(xing) && $countones(8'(flip)) <= 1;
+    u_fcmd.send(xing, phase, code, flip);
+    command_sent[xing] = 1;
+    if (acts && code == CodeBcr) u_receiver.bcr_loads.push_back(xing + CommandDelay);
+    if (acts && code == CodeResync) u_receiver.resyncs.push_back(xing + CommandDelay);
+  endfunction
+
+  // Pick a codeword bit other than the one given
+  function automatic int other_bit(int bit_index);
+    return (bit_index + random_range(1, 7)) % 8;
+  endfunction
+
+  // Answer each calibration pulse with a track through a fixed cell of the pulsed crossing
+  bit answer_calibration = 0;
+  int calibration_answers = 0;
+
+  always @(posedge clk) begin
+    int xing;
+    if (!rst && cal_pulse) begin
+      xing = int'(cycle_count) / XingCycles;
+      $fdisplay(log_fd, "P %0d %0d", xing, cycle_count % XingCycles);
+      if (answer_calibration) begin
+        send_cell_track(xing, NUM_SLOPES / 2 - 2 + calibration_answers % 5, NUM_BINS / 2, 12,
+                        int'(cycle_count) + 1, 1);
+        calibration_answers++;
+      end
+    end
+  end
+
+  // Withhold the fit result of one crossing from the framer
+  int withhold_xing = -1;
+  bit fit_withheld = 0;
+
+  always @(negedge clk) begin
+    if (!rst && withhold_xing >= 0 && !fit_withheld && dut.u_fitter.m_fit_valid &&
+        dut.u_fitter.m_fit_seq == 8'(withhold_xing)) begin
+      force dut.u_fitter.m_fit_valid = 1'b0;
+      fit_withheld = 1;
+      $fdisplay(log_fd, "W %0d", withhold_xing);
+      $display("tb: fit result of crossing %0d withheld in crossing %0d phase %0d", withhold_xing,
+               current_xing(), cycle_count % XingCycles);
+      @(negedge clk);
+      release dut.u_fitter.m_fit_valid;
+    end
+  end
+
+  // Send commands during initialization and in its last and first cycles, all ignored but the last
+  task automatic commands_around_initialization();
+    send_command(10, 4, CodeOrbit);
+    send_command(40, 0, CodeBcr);
+    send_command(FirstLiveXing - 1, XingCycles - 1, CodeResync);
+    send_command(FirstLiveXing, 0, CodeOrbit);
+  endtask
+
+  // Test: every command with bit errors, unassigned codes and two commands in one crossing
+  task automatic test_fcmd();
+    int xing = 70;
+    int bit_index;
+
+    // Send orbit marks clean, with every single-bit error and with every double-bit error
+    send_command(xing, random_range(0, 8), CodeOrbit);
+    xing += 2;
+    for (int first = 0; first < 8; first++) begin
+      send_command(xing, random_range(0, 8), CodeOrbit, 1 << first);
+      xing += 2;
+    end
+    for (int first = 0; first < 8; first++) begin
+      for (int second = first + 1; second < 8; second++) begin
+        send_command(xing, random_range(0, 8), CodeOrbit, (1 << first) | (1 << second));
+        xing += 2;
+      end
+    end
+
+    // Send crossing resets, calibrations, applies and resyncs clean, corrected and dropped
+    bit_index = random_range(0, 7);
+    send_command(150, random_range(0, 8), CodeBcr);
+    send_command(156, random_range(0, 8), CodeBcr, 1 << bit_index);
+    send_command(162, random_range(0, 8), CodeBcr, (1 << bit_index) | (1 << other_bit(bit_index)));
+    bit_index = random_range(0, 7);
+    send_command(170, random_range(0, 8), CodeCal);
+    send_command(171, random_range(0, 8), CodeCal);
+    send_command(180, random_range(0, 8), CodeCal, 1 << bit_index);
+    send_command(186, random_range(0, 8), CodeCal, (1 << bit_index) | (1 << other_bit(bit_index)));
+    bit_index = random_range(0, 7);
+    send_command(200, random_range(0, 8), CodeApply);
+    send_command(206, random_range(0, 8), CodeApply, 1 << bit_index);
+    send_command(212, random_range(0, 8), CodeApply, (1 << bit_index) | (1 << other_bit(bit_index)));
+    send_command(300, random_range(0, 8), CodeApply, 1 << random_range(0, 7));
+    bit_index = random_range(0, 7);
+    send_command(400, random_range(0, 8), CodeResync);
+    send_command(440, random_range(0, 8), CodeResync, 1 << bit_index);
+    send_command(480, random_range(0, 8), CodeResync, (1 << bit_index) | (1 << other_bit(bit_index)));
+
+    // Send every unassigned code clean and with a single-bit error
+    xing = 500;
+    for (int code = 0; code < 16; code++) begin
+      if (code >= CodeBcr && code <= CodeResync) continue;
+      send_command(xing, random_range(0, 8), code);
+      send_command(xing + 2, random_range(0, 8), code, 1 << random_range(0, 7));
+      xing += 4;
+    end
+
+    // Send two or three commands in one crossing
+    send_command(550, 1, CodeOrbit);
+    send_command(550, 5, CodeBcr);
+    send_command(554, 0, CodeOrbit, 'h81);
+    send_command(554, 3, CodeOrbit);
+    send_command(558, 2, 7);
+    send_command(558, 8, CodeBcr);
+    send_command(562, 4, CodeOrbit, 'h10);
+    send_command(562, 8, CodeOrbit, 'h0C);
+    send_command(566, 0, CodeOrbit);
+    send_command(566, 4, CodeOrbit);
+    send_command(566, 8, CodeOrbit);
+    send_command(570, 8, CodeOrbit);
+    send_command(571, 0, CodeOrbit);
+    $display("tb: %0d fast commands queued", command_sent.size());
+
+    for (int tag = FirstTrafficXing; tag < FirstTrafficXing + crossings; tag++) begin
+      wait_xing(tag);
+      random_crossing(tag, 0, 10);
+      if (tag % 100 == 0) $display("tb: crossing %0d, %0d commands sent", tag, u_fcmd.sent);
+    end
+  endtask
+
+  // Test: crossing resets that move the BCID back while late hits arrive
+  task automatic test_bcr_move();
+    int loads = 0;
+    for (int xing = FirstTrafficXing; xing < FirstTrafficXing + crossings; xing++) begin
+      wait_xing(xing);
+
+      // Load the BCID every four crossings, so that BCIDs repeat inside the history, and
+      // wrap the BCR count twice
+      if ((xing >= 99 && xing < 99 + 4 * 20 && (xing - 99) % 4 == 0) ||
+          (xing >= 220 && xing % 23 == 0)) begin
+        send_command(xing, random_range(0, 8), CodeBcr);
+        loads++;
+        $display("tb: crossing reset in crossing %0d, BCR count %0d from crossing %0d", xing,
+                 bcr_of(xing + CommandDelay), xing + CommandDelay);
+      end
+
+      // Send traffic with late hits and one hit at lateness 6 and 7 around each load
+      random_crossing(xing, 0, 40);
+      if (xing % 2 == 0) begin
+        send_cluster(xing, random_range(0, NUM_LAYERS - 1), 30, 30, XingCycles * (xing + MaxJitter)
+                     + random_range(0, 8));
+        send_cluster(xing, random_range(0, NUM_LAYERS - 1), 50, 50,
+                     XingCycles * (xing + MaxJitter + 1) + random_range(0, 8));
+      end
+    end
+    $display("tb: %0d crossing resets sent", loads);
+  endtask
+
+  // Test: orbit marks at and off the orbit start with a short orbit
+  task automatic test_orbit();
+    int marks = 0;
+    for (int xing = FirstTrafficXing; xing < FirstTrafficXing + crossings; xing++) begin
+      wait_xing(xing);
+      if (xing == 150 || xing == 263 || xing == 391) begin
+        send_command(xing, random_range(0, 8), CodeBcr);
+        $display("tb: crossing reset in crossing %0d", xing);
+      end else if (bcid_of(xing + CommandDelay) == 0 || (xing % 29 == 0)) begin
+        send_command(xing, random_range(0, 8), CodeOrbit);
+        marks++;
+      end
+      if (bcid_of(xing) >= orbit_length - 3 || bcid_of(xing) == 0) send_track(xing, 0, 300, 0);
+      else random_crossing(xing, 0, 20);
+    end
+    $display("tb: %0d orbit marks sent", marks);
+  endtask
+
+  // Queue hits of crossings before a resync that arrive after it, one in its first cycle
+  function automatic void send_discarded_hits(int resync);
+    for (int tag = resync - MaxJitter; tag < resync; tag++) begin
+      send_cluster(tag, random_range(0, NUM_LAYERS - 1), 2 * (tag % 200), 2 * (tag % 200),
+                   XingCycles * resync + random_range(0, XingCycles * (tag + MaxJitter - resync)));
+    end
+    send_cluster(resync - 1, 0, 77, 77, XingCycles * resync);
+    send_cluster(resync, 1, 99, 99, XingCycles * resync);
+  endfunction
+
+  // Test: resyncs in mid-traffic with late hits of discarded crossings
+  task automatic test_resync();
+    answer_calibration = 1;
+    for (int xing = FirstTrafficXing; xing < FirstTrafficXing + crossings; xing++) begin
+      wait_xing(xing);
+      case (xing)
+        // Leave a calibration pulse pending across the resync
+        146: send_command(xing, random_range(0, 8), CodeCal);
+        150, 300, 305, 500: begin
+          send_command(xing, random_range(0, 8), CodeResync);
+          $display("tb: resync in crossing %0d acts in crossing %0d", xing, xing + CommandDelay);
+        end
+        default: ;
+      endcase
+      if (xing == 152 || xing == 302 || xing == 307 || xing == 502) send_discarded_hits(xing);
+      random_crossing(xing, 0, 20);
+    end
+  endtask
+
+  // Test: end-of-window bursts with the watchdog on must not resync
+  task automatic test_watchdog_burst();
+    test_burst();
+    finish_traffic();
+    if (counter(CntWatchdogResyncs) != 0) begin
+      tb_error($sformatf("watchdog resynced %0d times", counter(CntWatchdogResyncs)));
+    end
+  endtask
+
+  // Test: a withheld fit result is a stall, and the watchdog resyncs once
+  task automatic test_watchdog_stall();
+    int stalled = 150;
+    for (int xing = FirstTrafficXing; xing < FirstTrafficXing + crossings; xing++) begin
+      wait_xing(xing);
+      if (xing == stalled) begin
+        withhold_xing = stalled;
+        u_receiver.resyncs.push_back(stalled + FrameDelay + 2);
+        $display("tb: fit result of crossing %0d to be withheld", stalled);
+      end
+      if (xing % 2 == 0 || xing == stalled) send_track(xing, NUM_LAYERS / 4, 0, 1);
+      send_layer_noise(xing, 1);
+    end
+    finish_traffic();
+    if (!fit_withheld) tb_error($sformatf("fit result of crossing %0d never seen", stalled));
+    if (counter(CntWatchdogResyncs) != 1) begin
+      tb_error($sformatf("WATCHDOG_RESYNCS %0d, expected 1", counter(CntWatchdogResyncs)));
+    end
+  endtask
+
+  // Test: calibration pulses answered by the front end, one dropped while pending
+  task automatic test_calibration();
+    answer_calibration = 1;
+    for (int xing = FirstTrafficXing; xing < FirstTrafficXing + crossings; xing++) begin
+      wait_xing(xing);
+      if (xing >= 70 && xing < 400 && xing % 12 == 10) send_command(xing, random_range(0, 8), CodeCal);
+      if (xing >= 70 && xing < 400 && xing % 48 == 11) send_command(xing, random_range(0, 8), CodeCal);
+      if (xing % 3 == 0) send_track(xing, NUM_LAYERS / 4, 0, 1);
+      send_layer_noise(xing, 1);
+    end
+  endtask
+
+  // Test: an apply, a resync in its drain, then an apply that must be accepted
+  task automatic test_epoch_resync();
+    int shadow = 1;
+    for (int xing = FirstTrafficXing; xing < FirstTrafficXing + crossings; xing++) begin
+      wait_xing(xing);
+      if (xing % 4 != 3) send_track(xing, NUM_LAYERS / 4, 0, 1);
+      if (xing % 3 == 0) send_layer_noise(xing, 1);
+      case (xing)
+        100: deposit_byte(shadow, AddrRoadWidth, int'(bank_byte[shadow][AddrRoadWidth]) / 2);
+        120, 187, 300: begin
+          send_command(xing, random_range(0, 8), CodeApply);
+          shadow = 1 - shadow;
+          $display("tb: apply in crossing %0d", xing);
+        end
+        125: begin
+          send_command(xing, random_range(0, 8), CodeResync);
+          $display("tb: resync in crossing %0d, in the drain of the apply", xing);
+        end
+        195: send_command(xing, random_range(0, 8), CodeApply);
+        270: deposit_byte(shadow, AddrRoadWidth, int'(bank_byte[shadow][AddrRoadWidth]) + 8);
+        default: ;
+      endcase
+    end
+    finish_traffic();
+    if (counter(CntApplies) != 3 || counter(CntAppliesRefused) != 1) begin
+      tb_error($sformatf("APPLIES %0d and APPLIES_REFUSED %0d, expected 3 and 1",
+                         counter(CntApplies), counter(CntAppliesRefused)));
+    end
+  endtask
+
+  // Register access through the I2C pins
+
+  typedef bit [7:0] byte_list_t[$];
+
+  // Physical bank that crossings read, as the test expects it
+  int live_bank = 0;
+  int pin_bytes_checked = 0;
+  bit pin_traffic_on = 0;
+  bit counters_by_pins = 0;
+  int i2c_timeouts_made = 0;
+
+  localparam integer AddrLive = 'h4000;
+  localparam integer AddrId = 'h8000;
+  localparam integer AddrBuild = 'h8002;
+  localparam integer AddrOrbitPin = 'h8004;
+  localparam integer AddrBcrPin = 'h8006;
+  localparam integer AddrCalPin = 'h8008;
+  localparam integer AddrWatchdogPin = 'h8009;
+  localparam integer AddrScrub = 'h800A;
+  localparam integer AddrStatus = 'h8010;
+  localparam integer AddrEpoch = 'h8011;
+  localparam integer AddrCounters = 'h8100;
+  localparam integer NumPinCounters = 32;
+  localparam integer CntI2cTimeouts = 31;
+  localparam integer StatusLive = 'h01;
+  localparam integer StatusOrbitRefused = 'h10;
+  localparam integer StatusApplyRefused = 'h20;
+  localparam integer CoefCommitByte = 14;
+  localparam integer CopyXings = 60;
+
+  function automatic byte_list_t value_bytes(longint value, int size);
+    byte_list_t data;
+    for (int index = 0; index < size; index++) data.push_back(8'(value >> (8 * index)));
+    return data;
+  endfunction
+
+  function automatic byte_list_t repeat_byte(int value, int size);
+    byte_list_t data;
+    for (int index = 0; index < size; index++) data.push_back(8'(value));
+    return data;
+  endfunction
+
+  // Write bytes and fail on a missing acknowledge
+  task automatic pin_write(int address, byte_list_t data);
+    bit ok;
+    u_i2c.write(address, data, ok);
+    if (!ok) tb_error($sformatf("write of %0d bytes at %04h not acknowledged", data.size(), address));
+  endtask
+
+  // Write random shadow offsets, mask bytes and coefficient entries until a crossing
+  task automatic loss_shadow_writes(int last_xing);
+    int writes = 0;
+    int bytes = 0;
+    byte_list_t data;
+    int address;
+    u_i2c.set_speed(1000);
+    while (current_xing() < last_xing) begin
+      data.delete();
+      case (writes % 3)
+        0: begin
+          address = AddrOffset + 2 * (64 * random_range(0, NUM_LAYERS - 1) +
+                                      random_range(0, NUM_SLOPES - 1));
+          data = value_bytes($urandom, 2);
+        end
+        1: begin
+          address = AddrMask + 64 * random_range(0, NUM_LAYERS - 1) +
+              random_range(0, NUM_STRIPS / 8 - 1);
+          data = value_bytes($urandom, 1);
+        end
+        default: begin
+          address = AddrCoef + 16 * random_range(0, NUM_MASKS - 1);
+          data = value_bytes({$urandom, $urandom}, 8);
+          data = {data, value_bytes({$urandom, $urandom}, 7)};
+        end
+      endcase
+      pin_write(address, data);
+      writes++;
+      bytes += data.size();
+    end
+    $display("tb: %0d shadow writes of %0d bytes over I2C", writes, bytes);
+    if (writes == 0) tb_error("no shadow write during the run");
+  endtask
+
+  // Compare bytes read with the expected bytes
+  function automatic void compare_bytes(int address, byte_list_t expected, byte_list_t seen,
+                                        string what);
+    int wrong = 0;
+    if (seen.size() != expected.size()) begin
+      tb_error($sformatf("%s: %0d bytes read at %04h, expected %0d", what, seen.size(), address,
+                         expected.size()));
+      return;
+    end
+    foreach (expected[index]) begin
+      if (seen[index] != expected[index]) begin
+        if (wrong < 4) begin
+          tb_error($sformatf("%s: %04h read %02h, expected %02h", what, (address + index) & 'hFFFF,
+                             seen[index], expected[index]));
+        end
+        wrong++;
+      end
+    end
+    if (wrong > 4) tb_error($sformatf("%s: %0d more bytes differ", what, wrong - 4));
+    pin_bytes_checked += expected.size();
+  endfunction
+
+  // Read bytes from an address and compare them
+  task automatic pin_expect(int address, byte_list_t expected, string what);
+    byte_list_t seen;
+    bit ok;
+    u_i2c.read(address, expected.size(), seen, ok);
+    if (!ok) tb_error($sformatf("%s: read at %04h not acknowledged", what, address));
+    else compare_bytes(address, expected, seen, what);
+  endtask
+
+  // Read bytes from the current address and compare them
+  task automatic pin_expect_current(byte_list_t expected, string what);
+    byte_list_t seen;
+    bit ok;
+    int address = u_i2c.current_address;
+    u_i2c.read_current(expected.size(), seen, ok);
+    if (!ok) tb_error($sformatf("%s: read at the current address not acknowledged", what));
+    else compare_bytes(address, expected, seen, what);
+  endtask
+
+  // Byte that a bank read returns, from the test's own image of a physical bank
+  function automatic bit [7:0] bank_read_value(int physical, int offset);
+    int item;
+    if (offset < AddrOffset) begin
+      if (offset / 64 >= NUM_LAYERS || offset % 64 >= NUM_STRIPS / 8) return 8'h00;
+      return bank_byte[physical][offset];
+    end
+    if (offset < AddrZ) begin
+      item = (offset - AddrOffset) / 2;
+      if (item / 64 >= NUM_LAYERS || item % 64 >= NUM_SLOPES) return 8'h00;
+      if (offset % 2 == 0) return bank_byte[physical][offset];
+      return bank_byte[physical][offset] & 8'((1 << (OFFSET_W - 8)) - 1);
+    end
+    if (offset < AddrThreshold) begin
+      return (offset - AddrZ < NUM_LAYERS) ? bank_byte[physical][offset] : 8'h00;
+    end
+    case (offset)
+      AddrThreshold, AddrClusterWidth, AddrMinLayers, AddrQualLayers:
+      return bank_byte[physical][offset] & 8'h0F;
+      AddrRoadWidth, AddrQualChi2: return bank_byte[physical][offset];
+      default: ;
+    endcase
+    if (offset >= AddrCoef && offset < AddrCoef + 16 * NUM_MASKS && offset % 16 < 15) begin
+      return bank_byte[physical][offset];
+    end
+    return 8'h00;
+  endfunction
+
+  function automatic byte_list_t bank_read_values(int physical, int offset, int size);
+    byte_list_t data;
+    for (int index = 0; index < size; index++) data.push_back(bank_read_value(physical, offset + index));
+    return data;
+  endfunction
+
+  // COEF bytes collected ahead of the committing byte
+  bit [7:0] coef_collected[CoefCommitByte];
+
+  // Record a committed shadow write in the test's image
+  function automatic void image_write(int offset, int value);
+    int position;
+    if (offset >= AddrCoef) begin
+      position = (offset - AddrCoef) % 16;
+      if (position < CoefCommitByte) begin
+        coef_collected[position] = 8'(value);
+      end else if (position == CoefCommitByte) begin
+        for (int index = 0; index < CoefCommitByte; index++) begin
+          bank_byte[1-live_bank][offset-position+index] = coef_collected[index];
+        end
+        bank_byte[1-live_bank][offset] = 8'(value);
+      end
+    end else begin
+      bank_byte[1-live_bank][offset] = 8'(value);
+    end
+  endfunction
+
+  // Write shadow bytes and keep the image
+  task automatic shadow_write(int offset, byte_list_t data);
+    pin_write(offset, data);
+    foreach (data[index]) image_write(offset + index, data[index]);
+  endtask
+
+  // Read shadow or live bytes and compare them with the image
+  task automatic shadow_expect(int offset, int size, string what);
+    pin_expect(offset, bank_read_values(1 - live_bank, offset, size), {what, " in the shadow"});
+  endtask
+
+  task automatic live_expect(int offset, int size, string what);
+    pin_expect(AddrLive + offset, bank_read_values(live_bank, offset, size), {what, " in the live bank"});
+  endtask
+
+  // Send an apply by fast command and follow the bank switch and copy in the image
+  task automatic pin_apply(int xing, bit accepted);
+    send_command(xing, random_range(0, 8), CodeApply);
+    $display("tb: apply sent in crossing %0d, %s", xing, accepted ? "to be accepted" : "to be refused");
+    if (!accepted) return;
+    fork
+      begin
+        wait_xing(xing + CommandDelay);
+        live_bank = 1 - live_bank;
+        wait_xing(xing + CommandDelay + FrameDelay + CopyXings);
+        for (int offset = 0; offset < BANK_BYTES; offset++) begin
+          bank_byte[1-live_bank][offset] = bank_byte[live_bank][offset];
+        end
+        $display("tb: bank %0d live from crossing %0d, copy done", live_bank, xing + CommandDelay);
+      end
+    join_none
+  endtask
+
+  // Send traffic in every given crossing until the flag drops or a later start replaces it
+  int traffic_generation = 0;
+
+  task automatic pin_traffic(int every, int generation);
+    int xing = current_xing() + 2;
+    while (pin_traffic_on && generation == traffic_generation) begin
+      wait_xing(xing);
+      if (xing % every == 0) random_crossing(xing, 0, 10);
+      xing++;
+    end
+  endtask
+
+  task automatic start_pin_traffic(int every);
+    pin_traffic_on = 1;
+    traffic_generation++;
+    fork
+      pin_traffic(every, traffic_generation);
+    join_none
+  endtask
+
+  // Read every counter through the pins and log them for the model
+  task automatic log_counters_by_pins();
+    byte_list_t seen;
+    bit ok;
+    int value;
+    u_i2c.read(AddrCounters, 2 * NumPinCounters, seen, ok);
+    if (!ok || seen.size() != 2 * NumPinCounters) begin
+      tb_error("counter read through the pins not acknowledged");
+      return;
+    end
+    counters_by_pins = 1;
+    for (int index = 0; index < NUM_COUNTERS; index++) begin
+      $fdisplay(log_fd, "N %0h %0h", index, {seen[2*index+1], seen[2*index]});
+    end
+
+    // Expect no vote correction and no timeout beyond those the test made
+    for (int index = NUM_COUNTERS; index < NumPinCounters; index++) begin
+      value = int'({seen[2*index+1], seen[2*index]});
+      if (index == CntI2cTimeouts) begin
+        if (value != i2c_timeouts_made) begin
+          tb_error($sformatf("I2C_TIMEOUTS %0d, expected %0d", value, i2c_timeouts_made));
+        end
+      end else if (value != 0) begin
+        tb_error($sformatf("counter %0h is %0d, expected 0 without upsets", index, value));
+      end
+    end
+    $display("tb: %0d counters read through the pins", NumPinCounters);
+  endtask
+
+  // Check the target's address acknowledge
+  task automatic expect_probe(bit [6:0] address, bit read_bit, bit ack_expected, string what);
+    bit ack;
+    u_i2c.probe(address, read_bit, ack);
+    if (ack != ack_expected) begin
+      tb_error($sformatf("%s: address %02h %s", what, address, ack ? "acknowledged" : "not acknowledged"));
+    end
+  endtask
+
+  // Check the global registers against their reset values
+  task automatic expect_global_resets(string what);
+    byte_list_t expected;
+    expected = value_bytes(16'h5346, 2);
+    expected.push_back((NUM_LAYERS == 8) ? 8'h00 : 8'h01);
+    expected.push_back(8'h00);
+    expected = {expected, value_bytes(DefaultOrbit, 2), value_bytes(0, 2), 8'h00, 8'h00, 8'h01};
+    expected = {expected, repeat_byte(0, 5), 8'h00, 8'h00};
+    pin_expect(AddrId, expected, what);
+  endtask
+
+  // Test: every register class through the pins
+  task automatic test_regs();
+    int slope_base = NUM_SLOPES / 2 - 2;
+    int coef_entry = NUM_MASKS - 3;
+    int partial_entry = NUM_MASKS / 2 + 1;
+    int offset_address = AddrOffset + 2 * (64 * 1 + slope_base);
+    int mask_address = AddrMask + 64 * (NUM_LAYERS - 1) + 4;
+    int coef_address = AddrCoef + 16 * coef_entry;
+    int apply_xing;
+    byte_list_t data;
+    byte_list_t old;
+    bit acked;
+
+    start_pin_traffic(4);
+
+    // Address acknowledge
+    expect_probe(I2cAddress ^ 7'h01, 0, 0, "wrong target address");
+    expect_probe(I2cAddress ^ 7'h40, 1, 0, "wrong target address");
+    expect_probe(I2cAddress, 0, 1, "target address");
+
+    // Reset values of the global registers and the first counters
+    expect_global_resets("global registers after reset");
+
+    // Refuse orbit lengths below 16, whole or staged
+    pin_write(AddrOrbitPin, value_bytes(15, 2));
+    pin_expect(AddrOrbitPin, value_bytes(DefaultOrbit, 2), "ORBIT_LENGTH after a write of 15");
+    pin_expect(AddrStatus, value_bytes(StatusOrbitRefused, 1), "STATUS after a refused orbit");
+    pin_expect(AddrStatus, value_bytes(0, 1), "STATUS read a second time");
+    pin_write(AddrOrbitPin, value_bytes(5, 1));
+    pin_expect(AddrOrbitPin, value_bytes(DefaultOrbit, 2), "ORBIT_LENGTH with a staged low byte");
+    pin_write(AddrOrbitPin + 1, value_bytes(0, 1));
+    pin_expect(AddrStatus, value_bytes(StatusOrbitRefused, 1), "STATUS after a staged refusal");
+    pin_write(AddrOrbitPin, value_bytes(DefaultOrbit, 2));
+    pin_expect(AddrOrbitPin, value_bytes(DefaultOrbit, 2), "ORBIT_LENGTH rewritten");
+    pin_expect(AddrStatus, value_bytes(0, 1), "STATUS after an accepted orbit");
+
+    // Stage BCR_VALUE over two transactions, then fill every bit
+    pin_write(AddrBcrPin, value_bytes('h34, 1));
+    pin_expect(AddrBcrPin, value_bytes(0, 2), "BCR_VALUE with a staged low byte");
+    pin_write(AddrBcrPin + 1, value_bytes('h0A, 1));
+    pin_expect(AddrBcrPin, value_bytes('h0A34, 2), "BCR_VALUE committed by its high byte");
+    pin_write(AddrBcrPin, value_bytes('hFFFF, 2));
+    pin_expect(AddrBcrPin, value_bytes('h0FFF, 2), "BCR_VALUE of 12 bits");
+
+    // Write the one-byte global registers, the scrub enable being one bit
+    pin_write(AddrCalPin, {8'h5A, 8'h03, 8'hFE});
+    pin_expect(AddrCalPin, {8'h5A, 8'h03, 8'h00}, "CAL_DELAY, WATCHDOG and SCRUB");
+    pin_write(AddrWatchdogPin, {8'h00, 8'h01});
+    pin_expect(AddrCalPin, {8'h5A, 8'h00, 8'h01}, "WATCHDOG off and SCRUB on");
+
+    // Discard writes to read-only and unused global addresses
+    pin_write(AddrId, repeat_byte('hFF, 4));
+    pin_write(AddrScrub + 1, repeat_byte('hAA, 7));
+    pin_write(AddrEpoch + 1, repeat_byte('hAA, 2));
+    pin_write(AddrCounters - 1, repeat_byte('hFF, 3));
+    pin_write('h8140, repeat_byte('hFF, 2));
+    pin_write('hC000, repeat_byte('hFF, 2));
+    data = {value_bytes(16'h5346, 2), 8'((NUM_LAYERS == 8) ? 0 : 1), 8'h00};
+    pin_expect(AddrId, data, "ID and BUILD after writes");
+    pin_expect(AddrScrub + 1, repeat_byte(0, 9), "unused and read-only globals after writes");
+    pin_expect('h80FE, repeat_byte(0, 2), "last global bytes");
+    pin_expect('h8140, repeat_byte(0, 2), "first address after the counters");
+    pin_expect('hC000, repeat_byte(0, 2), "unused high addresses");
+
+    // Write a sample of every table to the shadow and read it back
+    data.delete();
+    for (int index = 0; index < 4; index++) data.push_back(8'($urandom));
+    shadow_write(mask_address, data);
+    shadow_expect(mask_address, 4, "strip mask");
+    shadow_write(AddrMask + 64 * (NUM_LAYERS - 1) + NUM_STRIPS / 8 - 1, repeat_byte('hFF, 2));
+    shadow_expect(AddrMask + 64 * (NUM_LAYERS - 1) + NUM_STRIPS / 8 - 2, 4, "strip mask end");
+    data.delete();
+    for (int slope = slope_base; slope < slope_base + 4; slope++) begin
+      data = {data, value_bytes(offset_value(1 - live_bank, 1, slope) + 8 * (slope - slope_base + 1), 2)};
+    end
+    data[1] = data[1] | 8'hE0;
+    shadow_write(offset_address, data);
+    shadow_expect(offset_address, 8, "offsets");
+    data.delete();
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      data.push_back(bank_byte[1-live_bank][AddrZ+layer] + ((layer == 0) ? 8'h01 : 8'h00));
+    end
+    shadow_write(AddrZ, data);
+    shadow_expect(AddrZ, 16, "layer positions");
+    data = {8'hF0 | bank_byte[1-live_bank][AddrThreshold], 8'h20 | bank_byte[1-live_bank][AddrClusterWidth],
+            bank_byte[1-live_bank][AddrRoadWidth] - 8'd8, 8'hA0 | bank_byte[1-live_bank][AddrMinLayers],
+            bank_byte[1-live_bank][AddrQualLayers] - 8'd1, 8'd60, 8'h77, 8'h77};
+    shadow_write(AddrThreshold, data);
+    shadow_expect(AddrThreshold, 8, "cuts");
+    data.delete();
+    for (int index = 0; index < 16; index++) data.push_back(8'($urandom));
+    shadow_write(coef_address, data);
+    shadow_expect(coef_address, 16, "coefficient entry");
+
+    // Leave an entry uncommitted without its byte 14
+    data.delete();
+    for (int index = 0; index < CoefCommitByte; index++) data.push_back(8'($urandom));
+    shadow_write(AddrCoef + 16 * partial_entry, data);
+    shadow_expect(AddrCoef + 16 * partial_entry, 16, "coefficient entry without byte 14");
+
+    // Capture multi-byte reads at their lowest byte
+    old = bank_read_values(1 - live_bank, offset_address, 2);
+    pin_expect(offset_address, {old[0]}, "offset low byte");
+    shadow_write(offset_address, value_bytes(offset_value(1 - live_bank, 1, slope_base) + 'h100, 2));
+    pin_expect(offset_address + 1, {old[1]}, "offset high byte from the capture");
+    shadow_expect(offset_address, 2, "offset after a new capture");
+    old = bank_read_values(1 - live_bank, coef_address, 16);
+    pin_expect(coef_address, {old[0]}, "coefficient byte 0");
+    data.delete();
+    for (int index = 0; index < 16; index++) data.push_back(8'($urandom));
+    shadow_write(coef_address, data);
+    old.pop_front();
+    old[14] = 8'h00;
+    pin_expect(coef_address + 1, old, "coefficient bytes from the capture");
+    shadow_expect(coef_address, 16, "coefficient entry after a new capture");
+
+    // Increment across table and range boundaries and wrap at the top
+    pin_expect(AddrZ - 2, {bank_read_values(1 - live_bank, AddrZ - 2, 4)}, "last offset into layer positions");
+    pin_expect(AddrCoef - 1, {bank_read_values(1 - live_bank, AddrCoef - 1, 3)}, "gap into coefficients");
+    pin_expect(AddrLive - 2, {8'h00, 8'h00, bank_read_values(live_bank, 0, 2)}, "shadow into live");
+    pin_expect('h7FFE, {8'h00, 8'h00, value_bytes(16'h5346, 2)}, "live into globals");
+    pin_expect('hFFFF, {8'h00, bank_read_value(1 - live_bank, 0)}, "wrap to address 0");
+    pin_expect_current({bank_read_values(1 - live_bank, 1, 2)}, "read from the current address");
+    pin_write(AddrLive - 1, repeat_byte('hFF, 2));
+    live_expect(0, 2, "live bank after a write");
+    pin_write(AddrLive + AddrThreshold, repeat_byte('h0F, 1));
+    live_expect(AddrThreshold, 1, "live threshold after a write");
+
+    // Keep the address after a write of one address byte
+    pin_expect(AddrZ, bank_read_values(1 - live_bank, AddrZ, 1), "first layer position");
+    u_i2c.write_address_byte('h12, acked);
+    if (!acked) tb_error("address byte not acknowledged");
+    pin_expect_current(bank_read_values(1 - live_bank, AddrZ + 1, 1), "address after one address byte");
+
+    // Apply and read the sample back from the live range and the copied shadow
+    apply_xing = current_xing() + 2;
+    pin_apply(apply_xing, 1);
+    wait_xing(apply_xing + CommandDelay + FrameDelay + CopyXings + 1);
+    live_expect(mask_address, 4, "strip mask");
+    live_expect(offset_address, 8, "offsets");
+    live_expect(AddrZ, 16, "layer positions");
+    live_expect(AddrThreshold, 8, "cuts");
+    live_expect(coef_address, 16, "coefficient entry");
+    shadow_expect(AddrThreshold, 8, "cuts copied");
+    shadow_expect(coef_address, 16, "coefficient entry copied");
+    pin_expect(AddrStatus, {8'(StatusLive), 8'h01}, "STATUS and EPOCH after the apply");
+
+    // Access the block at the slower speeds and with glitches
+    u_i2c.set_speed(400);
+    pin_write(AddrCalPin, value_bytes('h44, 1));
+    pin_expect(AddrCalPin, value_bytes('h44, 1), "CAL_DELAY at 400 kHz");
+    u_i2c.set_speed(100);
+    pin_write(AddrCalPin, value_bytes('h11, 1));
+    pin_expect(AddrCalPin, value_bytes('h11, 1), "CAL_DELAY at 100 kHz");
+    u_i2c.set_speed(1000);
+    u_i2c.glitch_per_mille = 150;
+    shadow_write(AddrRoadWidth, value_bytes(bank_byte[1-live_bank][AddrRoadWidth] + 8'd4, 1));
+    shadow_expect(AddrThreshold, 6, "cuts with glitches");
+    u_i2c.glitch_per_mille = 0;
+
+    pin_traffic_on = 0;
+    finish_traffic();
+    log_counters_by_pins();
+    $display("tb: %0d bytes read back through the pins", pin_bytes_checked);
+  endtask
+
+  // Check the ports in reset and during initialization in the register and reset tests
+  int reset_cycles = 0;
+  bit check_reset_ports = 0;
+
+  always @(posedge clk) begin
+    bit [LINK_W-1:0] align_zero;
+    align_zero = (LINK_W == 32) ? LINK_W'(32'h3CA505C3) : LINK_W'(16'h30A5);
+    reset_cycles = rst ? reset_cycles + 1 : 0;
+    if (check_reset_ports && rst && reset_cycles > 1) begin
+      if (s_hit_ready != 0) tb_error("hit port ready in reset");
+      if (m_link_data != align_zero) tb_error($sformatf("link word %h in reset", m_link_data));
+    end
+    if (check_reset_ports && !rst && int'(cycle_count) < XingCycles * FirstLiveXing &&
+        s_hit_ready != 0) begin
+      tb_error($sformatf("hit port ready in initialization cycle %0d", cycle_count));
+    end
+  end
+
+  // Reset the block and restore the image to the configuration file, which initialization and
+  // the backdoor load restore in the block
+  task automatic pin_reset(int cycles);
+    apply_reset(cycles);
+    live_bank = 0;
+    last_tag_xing = 0;
+    foreach (bank_byte[bank, address]) bank_byte[bank][address] = 8'h00;
+    read_config();
+  endtask
+
+  // Test: reset alone, then the reset values through the pins
+  task automatic test_reset_alone();
+    pin_write(AddrCalPin, {8'h33, 8'h02});
+    pin_expect(AddrCalPin, {8'h33, 8'h02}, "CAL_DELAY and WATCHDOG before reset");
+    wait_xing(current_xing() + 10);
+    $display("tb: reset alone in crossing %0d phase %0d", current_xing(), cycle_count % XingCycles);
+    pin_reset(random_range(1, 12));
+    start_sequence();
+    expect_global_resets("global registers after a reset alone");
+    live_expect(AddrThreshold, 6, "cuts after reset");
+    shadow_expect(AddrThreshold, 6, "cuts after reset");
+    finish_traffic();
+    log_counters_by_pins();
+  endtask
+
+  // Start a probe whose start condition falls at the given time from now, in ns
+  task automatic probe_at(real delay_ns, bit ack_expected, string what);
+    fork
+      begin
+        #((delay_ns - u_i2c.t_buf) * 1ns);
+        expect_probe(I2cAddress, 0, ack_expected, what);
+      end
+    join_none
+  endtask
+
+  // Test: resets in mid-traffic on every port and accesses around initialization
+  task automatic test_reset_ports();
+    int command_xing;
+    bit ok;
+    byte_list_t seen;
+    real ack_ns;
+
+    // Reset with hits in flight, a write held before its second data byte and a
+    // calibration pending
+    start_pin_traffic(1);
+    pin_write(AddrCalPin, value_bytes(4, 1));
+    u_i2c.stall_after_byte = 3;
+    u_i2c.hold_scl = 1;
+    fork
+      begin
+        u_i2c.write(AddrCalPin, {8'h66, 8'h02}, ok);
+        if (ok) tb_error("write across a reset acknowledged");
+      end
+    join_none
+    wait (u_i2c.stalled);
+    command_xing = current_xing() + 1;
+    send_command(command_xing, random_range(0, 8), CodeCal);
+    wait_cycle(XingCycles * (command_xing + 1) + random_range(0, 8));
+    pin_traffic_on = 0;
+    $display("tb: reset with traffic, a held write and a pending calibration in crossing %0d",
+             current_xing());
+    first_cycle_hit = 1;
+    pin_reset(random_range(1, 12));
+    u_i2c.hold_scl = 0;
+    u_i2c.stall_after_byte = -1;
+    start_sequence_commands();
+    first_cycle_hit = 0;
+    wait (!u_i2c.busy);
+    pin_expect(AddrCalPin, {8'h00, 8'h00}, "CAL_DELAY and WATCHDOG after reset in a write");
+
+    // Reset while the target drives SDA in a read, and start a probe in the first cycle
+    // after reset
+    start_pin_traffic(1);
+    u_i2c.stall_after_byte = 3;
+    u_i2c.hold_scl = 1;
+    fork
+      u_i2c.read(AddrId, 2, seen, ok);
+    join_none
+    wait (u_i2c.stalled);
+    wait_cycle(int'(cycle_count) + 100);
+    if (!i2c_sda_oe) tb_error("target does not drive bit 7 of ID, a zero");
+    pin_traffic_on = 0;
+    $display("tb: reset while the target drives SDA in crossing %0d", current_xing());
+    pin_reset(2);
+    u_i2c.hold_scl = 0;
+    u_i2c.stall_after_byte = -1;
+    wait (!u_i2c.busy);
+    probe_at(1001.5, 0, "address started in the first cycle after reset");
+    #(1000ns);
+    start_sequence_commands();
+    wait (!u_i2c.busy);
+
+    // Place the address acknowledge of a probe started in reset inside initialization
+    ack_ns = u_i2c.t_buf + u_i2c.t_hd_sta + u_i2c.byte_time_ns();
+    pin_reset(1);
+    fork
+      expect_probe(I2cAddress, 0, 0, "address acknowledge due in initialization");
+    join_none
+    #((ack_ns - 0.5 * XingCycles * FirstLiveXing * 2.778) * 1ns);
+    $display("tb: reset ends with an address byte on the bus");
+    start_sequence_commands();
+    wait (!u_i2c.busy);
+
+    // Run normally
+    expect_probe(I2cAddress, 0, 1, "address after initialization");
+    expect_global_resets("global registers after the resets");
+    start_pin_traffic(1);
+    pin_write(AddrCalPin, value_bytes(7, 1));
+    pin_expect(AddrCalPin, value_bytes(7, 1), "CAL_DELAY in normal operation");
+    pin_traffic_on = 0;
+    finish_traffic();
+    log_counters_by_pins();
+  endtask
+
+  // Start a crossing sequence with commands in its first cycles and in initialization
+  task automatic start_sequence_commands();
+    release_reset();
+    send_command(0, 1, CodeOrbit);
+    send_command(30, random_range(0, 8), CodeApply);
+    send_command(FirstLiveXing - 1, XingCycles - 1, CodeCal);
+    send_command(FirstLiveXing, 0, CodeOrbit);
+    wait_cycle(1);
+    load_globals();
+    wait_cycle(XingCycles * FirstLiveXing);
+    load_tables();
+  endtask
+
+  // Test: an apply with six crossings in flight and a second apply in its drain
+  task automatic test_epoch_double();
+    int apply_xing;
+    start_pin_traffic(1);
+    shadow_write(AddrRoadWidth, value_bytes(bank_byte[1-live_bank][AddrRoadWidth] - 8'd16, 1));
+    shadow_write(AddrOffset + 2 * (64 * 2 + NUM_SLOPES / 2),
+                 value_bytes(offset_value(1 - live_bank, 2, NUM_SLOPES / 2) + 16, 2));
+    shadow_expect(AddrRoadWidth, 1, "road width");
+
+    apply_xing = current_xing() + 2;
+    pin_apply(apply_xing, 1);
+    pin_apply(apply_xing + MaxJitter, 0);
+    wait_xing(apply_xing + CommandDelay + FrameDelay + CopyXings + 1);
+    pin_expect(AddrStatus, {8'(StatusLive | StatusApplyRefused), 8'h01}, "STATUS and EPOCH after a refusal");
+    pin_expect(AddrStatus, {8'(StatusLive), 8'h01}, "STATUS read a second time");
+    live_expect(AddrRoadWidth, 1, "road width");
+
+    // Apply again after the copy
+    apply_xing = current_xing() + 2;
+    pin_apply(apply_xing, 1);
+    wait_xing(apply_xing + CommandDelay + FrameDelay + CopyXings + 1);
+    pin_expect(AddrStatus, {8'h00, 8'h02}, "STATUS and EPOCH after the third apply");
+    live_expect(AddrRoadWidth, 1, "road width");
+    pin_traffic_on = 0;
+    finish_traffic();
+    log_counters_by_pins();
+  endtask
+
+  // Test: two partial updates, each applied, the second epoch holding both
+  task automatic test_epoch_partial();
+    int apply_xing;
+    int slope_base = NUM_SLOPES / 4;
+    start_pin_traffic(1);
+
+    // Narrow the road in the first update
+    shadow_write(AddrRoadWidth, value_bytes(bank_byte[1-live_bank][AddrRoadWidth] - 8'd16, 1));
+    apply_xing = current_xing() + 2;
+    pin_apply(apply_xing, 1);
+    wait_xing(apply_xing + CommandDelay + FrameDelay + CopyXings + 1);
+    shadow_expect(AddrRoadWidth, 1, "road width copied");
+
+    // Move offsets of layer 2 and mask strips in the second update
+    for (int slope = slope_base; slope < slope_base + 4; slope++) begin
+      shadow_write(AddrOffset + 2 * (64 * 2 + slope), value_bytes(offset_value(1 - live_bank, 2, slope) - 24, 2));
+    end
+    shadow_write(AddrMask + 64 * 1 + 8, {8'hFF, 8'h0F});
+    apply_xing = current_xing() + 2;
+    pin_apply(apply_xing, 1);
+    wait_xing(apply_xing + CommandDelay + FrameDelay + CopyXings + 1);
+    live_expect(AddrRoadWidth, 1, "first update");
+    live_expect(AddrOffset + 2 * (64 * 2 + slope_base), 8, "second update offsets");
+    live_expect(AddrMask + 64 * 1 + 8, 2, "second update masks");
+    pin_expect(AddrEpoch, value_bytes(2, 1), "EPOCH after two applies");
+    pin_traffic_on = 0;
+    finish_traffic();
+    log_counters_by_pins();
+  endtask
+
+  // Test: shadow rewrites while segments are found at full rate, one write held in the drain
+  task automatic test_epoch_rewrite();
+    int apply_xing;
+    int land_xing;
+    int slope;
+    byte_list_t data;
+    bit ok;
+    start_pin_traffic(1);
+
+    // Rewrite offsets, cuts, a coefficient entry and masks in the shadow
+    for (int round = 0; round < 3; round++) begin
+      slope = random_range(0, NUM_SLOPES - 4);
+      data.delete();
+      for (int index = 0; index < 4; index++) begin
+        data = {data, value_bytes(offset_value(1 - live_bank, round + 1, slope + index) + random_range(-8, 8), 2)};
+      end
+      shadow_write(AddrOffset + 2 * (64 * (round + 1) + slope), data);
+      shadow_write(AddrThreshold, value_bytes(bank_byte[1-live_bank][AddrThreshold] + ((round % 2) ? -1 : 1), 1));
+    end
+    data = bank_read_values(1 - live_bank, AddrCoef + 16 * (NUM_MASKS - 1), 16);
+    data[0] = data[0] ^ 8'h40;
+    shadow_write(AddrCoef + 16 * (NUM_MASKS - 1), data);
+    shadow_write(AddrMask + 64 * (NUM_LAYERS - 2) + 3, {8'h81});
+    shadow_write(AddrRoadWidth, value_bytes(bank_byte[1-live_bank][AddrRoadWidth] - 8'd8, 1));
+    shadow_expect(AddrThreshold, 6, "cuts before the apply");
+
+    // Apply with a write held so that its data byte lands in the drain
+    u_i2c.stall_after_byte = 2;
+    u_i2c.hold_scl = 1;
+    fork
+      u_i2c.write(AddrQualChi2, value_bytes(33, 1), ok);
+    join_none
+    wait (u_i2c.stalled);
+    land_xing = (int'(cycle_count) + int'(u_i2c.byte_time_ns() / 2.778)) / XingCycles;
+    apply_xing = land_xing - CommandDelay - 5;
+    pin_apply(apply_xing, 1);
+    u_i2c.hold_scl = 0;
+    u_i2c.stall_after_byte = -1;
+    wait (!u_i2c.busy);
+    if (!ok) tb_error("write held into the drain not acknowledged");
+    wait_xing(apply_xing + CommandDelay + FrameDelay + CopyXings + 1);
+    image_write(AddrQualChi2, 33);
+    $display("tb: write of QUAL_CHI2 expected in crossing %0d, drain of crossings %0d to %0d", land_xing,
+             apply_xing + CommandDelay, apply_xing + CommandDelay + FrameDelay - 1);
+    shadow_expect(AddrThreshold, 6, "cuts with the held write");
+    live_expect(AddrThreshold, 6, "cuts without the held write");
+
+    // Apply the held write
+    apply_xing = current_xing() + 2;
+    pin_apply(apply_xing, 1);
+    wait_xing(apply_xing + CommandDelay + FrameDelay + CopyXings + 1);
+    live_expect(AddrThreshold, 6, "cuts with the held write");
+    pin_traffic_on = 0;
+    finish_traffic();
+    log_counters_by_pins();
+  endtask
+
   // Read one counter
   function automatic int counter(int index);
     return int'(dut.counters[16*index+:16]);
@@ -877,6 +1985,8 @@ module tb_top #(
     @(negedge clk);
     rst = 1'b1;
     u_frontend.flush();
+    u_fcmd.flush();
+    command_sent.delete();
     repeat (cycles) @(negedge clk);
     if (first_cycle_hit) u_frontend.push_cluster(0, 5, 5, 0, 0, 0);
   endtask
@@ -906,8 +2016,10 @@ module tb_top #(
 
   // Write the counters and end the run
   task automatic end_run();
-    for (int index = 0; index < NUM_COUNTERS; index++) begin
-      $fdisplay(log_fd, "N %0h %0h", index, counter(index));
+    if (!counters_by_pins) begin
+      for (int index = 0; index < NUM_COUNTERS; index++) begin
+        $fdisplay(log_fd, "N %0h %0h", index, counter(index));
+      end
     end
     $fclose(log_fd);
     $display("tb: %0d tracks, %0d clusters, %0d data frames, %0d idle, %0d segments", tracks_sent,
@@ -940,6 +2052,10 @@ module tb_top #(
       "orbit_wrap": crossings = 400;
       "reset_mid": crossings = 200;
       "epoch": crossings = 430;
+      "bcr_move", "orbit", "calibration", "epoch_resync", "watchdog_burst": crossings = 420;
+      "watchdog_stall": crossings = 300;
+      "resync": crossings = 600;
+      "upsets", "accumulator_upsets", "dr5_upsets": crossings = 2500;
       default: crossings = 800;
     endcase
     void'($value$plusargs("crossings=%d", crossings));
@@ -973,27 +2089,56 @@ module tb_top #(
         $fdisplay(log_fd, "C efficiency");
         $fdisplay(log_fd, "C fit");
       end
+      "regs", "reset_alone": ;
       default: $fdisplay(log_fd, "C fit");
     endcase
 
     // Start from reset
+    check_reset_ports = test_name inside {"regs", "reset_alone", "reset_ports", "epoch_double",
+                                          "epoch_partial", "epoch_rewrite"};
     first_cycle_hit = (test_name == "reset_mid");
     last_tag_xing   = 0;
     apply_reset(8);
+    if (test_name == "fcmd") commands_around_initialization();
     start_sequence();
 
+    // Run each test in a fork of its own, because Verilator then compiles the stimulus that it
+    // inlines into each test as a separate function instead of one coroutine that takes the C++
+    // compiler most of an hour.
     case (test_name)
-      "random": test_random();
-      "same_cell": test_same_cell();
-      "lateness": test_lateness();
-      "saturation": test_saturation();
-      "orbit_wrap": test_orbit_wrap();
-      "burst": test_burst();
-      "flood": test_flood();
-      "bin_edge": test_bin_edge();
-      "loss": test_loss();
-      "efficiency": test_efficiency();
-      "epoch": test_epoch();
+      "random": fork test_random(); join
+      "same_cell": fork test_same_cell(); join
+      "lateness": fork test_lateness(); join
+      "saturation": fork test_saturation(); join
+      "orbit_wrap": fork test_orbit_wrap(); join
+      "burst": fork test_burst(); join
+      "flood": fork test_flood(); join
+      "bin_edge": fork test_bin_edge(); join
+      "loss": fork test_loss(); join
+      "efficiency": fork test_efficiency(); join
+      "epoch": fork test_epoch(); join
+      "regs": fork test_regs(); join
+      "reset_alone": fork test_reset_alone(); join
+      "reset_ports": fork test_reset_ports(); join
+      "epoch_double": fork test_epoch_double(); join
+      "epoch_partial": fork test_epoch_partial(); join
+      "epoch_rewrite": fork test_epoch_rewrite(); join
+      "fcmd": fork test_fcmd(); join
+      "bcr_move": fork test_bcr_move(); join
+      "orbit": fork test_orbit(); join
+      "resync": fork test_resync(); join
+      "watchdog_burst": fork test_watchdog_burst(); join
+      "watchdog_stall": fork test_watchdog_stall(); join
+      "calibration": fork test_calibration(); join
+      "epoch_resync": fork test_epoch_resync(); join
+      "upsets", "accumulator_upsets", "dr5_upsets": begin
+        fork
+          test_random();
+          u_upset.inject(test_name, (test_name == "upsets") ? 2000 : 300,
+                         XingCycles * (FirstTrafficXing + 2),
+                         XingCycles * (FirstTrafficXing + crossings - 2));
+        join
+      end
       "reset_mid": begin
         test_random();
         wait_cycle(int'(cycle_count) + random_range(0, XingCycles - 1));
@@ -1007,6 +2152,7 @@ module tb_top #(
     endcase
 
     if (test_name != "flood" && test_name != "loss") finish_traffic();
+    if (u_upset.active) u_upset.check();
     end_run();
   end
 

@@ -1,0 +1,87 @@
+// Fast-command source model
+
+module msf_fcmd_source (
+    input             clk,
+    input             rst,
+    input      [31:0] cycle_count,
+    output reg        s_fcmd_valid,
+    output reg [ 7:0] s_fcmd_data
+);
+
+  import msf_tb_pkg::*;
+
+  // Codewords waiting for their cycle
+  bit [7:0] pending[int];
+  int sent;
+
+  // Extended Hamming (8,4) codeword of a 4-bit code
+  function automatic bit [7:0] encode(int code);
+    bit [3:0] d = 4'(code);
+    bit [7:0] word;
+    word[1] = d[0] ^ d[1] ^ d[3];
+    word[2] = d[0] ^ d[2] ^ d[3];
+    word[3] = d[0];
+    word[4] = d[1] ^ d[2] ^ d[3];
+    word[5] = d[1];
+    word[6] = d[2];
+    word[7] = d[3];
+    word[0] = ^word[7:1];
+    return word;
+  endfunction
+
+  // Send a 4-bit code in a crossing and phase of the current reset, with the codeword bits
+  // set in flip inverted (0 for a clean codeword). The call returns at once, and the command
+  // is driven in its cycle. Only one command can be sent in a cycle.
+  function automatic void send(int xing, int phase, int code, int flip = 0);
+    send_raw(xing, phase, encode(code) ^ 8'(flip));
+  endfunction
+
+  // Send any byte in a crossing and phase
+  function automatic void send_raw(int xing, int phase, bit [7:0] data);
+    int cycle = XingCycles * xing + phase;
+    if (phase < 0 || phase >= XingCycles) begin
+      tb_error($sformatf("fast command phase %0d out of range", phase));
+    end else if (cycle <= int'(cycle_count)) begin
+      tb_error($sformatf("fast command for crossing %0d phase %0d is already past", xing, phase));
+    end else if (pending.exists(cycle)) begin
+      tb_error($sformatf("two fast commands for crossing %0d phase %0d", xing, phase));
+    end else begin
+      pending[cycle] = data;
+    end
+  endfunction
+
+  // Drop every command not yet sent
+  function automatic void flush();
+    pending.delete();
+  endfunction
+
+  initial begin
+    s_fcmd_valid = 1'b0;
+    s_fcmd_data  = 8'h00;
+    sent = 0;
+  end
+
+  // Drive each command in its cycle
+  always @(negedge clk) begin
+    int cycle;
+    cycle = rst ? -1 : int'(cycle_count);
+    if (pending.exists(cycle)) begin
+      s_fcmd_valid <= 1'b1;
+      s_fcmd_data  <= pending[cycle];
+      pending.delete(cycle);
+    end else begin
+      s_fcmd_valid <= 1'b0;
+      s_fcmd_data  <= 8'h00;
+    end
+  end
+
+  // Log every transfer
+  always @(posedge clk) begin
+    if (!rst && s_fcmd_valid) begin
+      $fdisplay(log_fd, "K %0d %0d %02h", cycle_count / XingCycles, cycle_count % XingCycles,
+                s_fcmd_data);
+      sent++;
+    end
+  end
+
+endmodule
