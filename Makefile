@@ -8,6 +8,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
+GCC ?= gcc
 JOBS ?= $(shell nproc)
 comma := ,
 space := $(empty) $(empty)
@@ -16,15 +17,18 @@ LARGE_F := rtl/msf_large.f
 SMALL_F := rtl/msf_small.f
 SMALL_PARAMS := -GNUM_LAYERS=4 -GNUM_STRIPS=256 -GNUM_PORTS=2 -GNUM_SLOPES=32 \
                 -GNUM_BINS=64 -GNUM_SEGMENTS=2 -GLINK_W=16 -GHB_SLOTS=12
+# C++ optimization of the simulators. Planted-fault runs build many copies and
+# use -O0, which compiles several times faster.
+SIM_OPT ?= -O1
 VERILATOR_TB := --binary --timing --assert -Wno-fatal -Irtl --x-assign unique --x-initial unique \
-                -O2 -CFLAGS -O1 --build-jobs $(JOBS)
+                -O2 -CFLAGS $(SIM_OPT) --build-jobs $(JOBS)
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-model mutants mutants-prove clean
+.PHONY: all lint lint-verilator lint-slang lint-header elab test test-unit test-model mutants mutants-prove clean
 
 all: lint test elab
 
 # Lint both builds
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-header
 
 lint-verilator:
 	@echo "lint: verilator large"
@@ -38,6 +42,10 @@ lint-slang:
 	@echo "lint: slang small"
 	$(SLANG) --quiet -f $(SMALL_F) --top msf_top
 
+lint-header:
+	@echo "lint: register header"
+	$(GCC) -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c sw/msf_regs.h
+
 # Elaborate both builds in Yosys
 elab: $(BUILD)/elab_large.ok $(BUILD)/elab_small.ok
 
@@ -48,7 +56,7 @@ $(BUILD)/elab_%.ok: rtl/*.v rtl/*.vh rtl/*.f syn/elab.tcl
 	@touch $@
 
 # Unit tests of the hardest units
-UNIT_NAMES := voter collector fitter config merge
+UNIT_NAMES := voter collector fitter config merge fcmd i2c
 UNIT_SEEDS := 1 2
 
 test-unit: $(foreach unit,$(UNIT_NAMES),unit-$(unit)-large unit-$(unit)-small)
@@ -86,6 +94,9 @@ UNIT_SMALL_collector := -GNUM_LAYERS=4 -GNUM_SLOPES=32 -GNUM_BINS=64 -GNUM_SEGME
 UNIT_SMALL_fitter := -GNUM_LAYERS=4 -GNUM_STRIPS=256 -GNUM_SLOPES=32 -GNUM_BINS=64 -GNUM_SEGMENTS=2 -GLINK_W=16 -GHB_SLOTS=12
 UNIT_SMALL_config := -GNUM_LAYERS=4 -GNUM_STRIPS=256 -GNUM_PORTS=2 -GNUM_SLOPES=32 -GNUM_BINS=64
 UNIT_SMALL_merge := -GNUM_LAYERS=4 -GNUM_STRIPS=256 -GNUM_PORTS=2
+# The fast-command testbench has no build sizes, so its small run takes the shortest orbit
+UNIT_SMALL_fcmd := -GORBIT_LENGTH=16
+UNIT_SMALL_i2c := -GBUILD=1
 
 $(foreach unit,$(UNIT_NAMES),$(eval $(call UNIT_RULES,$(unit),small,$(UNIT_SMALL_$(unit)))))
 

@@ -168,13 +168,13 @@ def run_one(row, enabled, timeout):
 
     # Build, then run the catching test
     try:
-        build = run(f"make BUILD=build JOBS=2 {build_target(row['test'])}", cwd=work, timeout=timeout)
+        build = run(f"make BUILD=build JOBS=2 SIM_OPT=-O0 {build_target(row['test'])}", cwd=work, timeout=timeout)
     except subprocess.TimeoutExpired:
         return row["id"], "error", "build time-out"
     if build.returncode != 0:
         return row["id"], "error", "does not build"
     try:
-        test = run(f"make BUILD=build JOBS=2 {row['test']}", cwd=work, timeout=timeout)
+        test = run(f"make BUILD=build JOBS=2 SIM_OPT=-O0 {row['test']}", cwd=work, timeout=timeout)
     except subprocess.TimeoutExpired:
         return row["id"], "error", "wall-clock time-out"
     if test.returncode != 0:
