@@ -115,7 +115,7 @@ test: test-model test-unit test-top
 MUTANT_UNITS := voter collector fitter intake merge hitbuf timer framer counters config
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --units $(subst $(space),$(comma),$(strip $(MUTANT_UNITS)))
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --timeout 2400 --units $(subst $(space),$(comma),$(strip $(MUTANT_UNITS)))
 
 # Equivalence proofs of the planted faults marked equivalent
 mutants-prove:

@@ -28,8 +28,9 @@ interface specification and the design before the units were written.
      - A stall is a crossing with no close by its deadline plus a margin, or a
        frame slot without a frame. The watchdog is held off after reset,
        initialization and resync.
-     - ``burst`` checks that no frame is lost or late. The watchdog is not
-       built yet, so the forced-stall test does not exist.
+     - ``watchdog_burst`` (the burst with the watchdog on, no resync) and the
+       fast-command unit test (detection and hold-off). ``watchdog_stall``
+       fails today (README, Known issues).
    * - DR-2
      - With a 4-bit tag a bank meets the same tag after 1,152 cycles. A sweep
        that visits a word only every 1,152 cycles lets crossing k + 128 add
@@ -47,8 +48,9 @@ interface specification and the design before the units were written.
      - serious
      - Votes have strict priority. Table readers are never stalled, and tables
        read by every lane stay in flops.
-     - ``loss`` (Poisson mean 6, 100,000 crossings). Table writes and scrub
-       are not yet active during that run.
+     - ``loss`` with shadow writes through I2C and the scrub active, failing
+       on any cycle the sweep takes from votes, and the voter checker's
+       assertion that votes are held back only at the credit limit.
    * - DR-4
      - Port 0 holds 25 clusters ahead of its marker k at cycle 63. After the
        forced close at cycle 90 its marker waits for the other ports forever.
@@ -68,15 +70,16 @@ interface specification and the design before the units were written.
      - Merge unit test (a cluster turned into a marker and a marker with a
        corrupt sequence, each dropped and counted with no other crossing
        touched) and the voter unit test (an address upset in the write stage
-       suppressed). No injection test at the top level yet.
+       suppressed). The top-level injection test ``dr5_upsets`` fails today
+       (README, Known issues).
    * - DR-6
      - A crossing reset loads an earlier BCID, and a late hit of k - 1 maps
        into k + 2.
      - serious
      - The intake matches the hit against a history of the last eight
        crossings, the most recent match winning (extended by DR-18).
-     - ``lateness`` and ``orbit_wrap`` cover the history. The crossing-reset
-       command is not built yet, so the moving-BCID test does not exist.
+     - ``lateness`` and ``orbit_wrap`` cover the history, and ``bcr_move``
+       moves the BCID back in mid-traffic with late hits, in both builds.
    * - DR-7
      - After a swap the shadow is the stale bank, so the next partial update
        and apply revert earlier settings.
@@ -91,15 +94,15 @@ interface specification and the design before the units were written.
        its frame never ends and every later apply is refused.
      - minor
      - The drain is counted in crossings and a resync ends it.
-     - Configuration unit test (apply, resync, then an accepted apply). The
-       resync command is not yet reachable from the pins.
+     - Configuration unit test (apply, resync, then an accepted apply) and
+       ``epoch_resync`` through the command port.
    * - DR-9
      - An orbit length of 5 lets a hit seven crossings late alias to lateness
        2.
      - minor
      - ``ORBIT_LENGTH`` refuses values below 16.
-     - ``orbit_wrap`` runs at the minimum. The refusal is in the register bus,
-       which has no pin access until the I2C target is built.
+     - ``orbit_wrap`` runs at the minimum, and ``regs`` writes values below
+       16 through I2C and checks the refusal.
    * - DR-10
      - With offset 0 a road centred on 32b misses the nearest hit of bin 31
        and picks one from bin 30.
@@ -128,7 +131,9 @@ interface specification and the design before the units were written.
      - serious
      - Each copy is a separate instance of the voting primitive, kept in
        hierarchy, and the netlist is checked for three flops per voted bit.
-     - Not built yet. Triple voting is not built.
+     - ``make synth`` counts the flops of every copy and fails unless each
+       voted register keeps three equal copies. It has not yet run on the
+       voted RTL.
    * - DR-14
      - A hit of a crossing discarded by a resync arrives at a legal lateness,
        raises a cell and leaves a candidate in a slot bank that no close
@@ -138,7 +143,9 @@ interface specification and the design before the units were written.
        resync. Hits of earlier crossings are dropped as out of window, and the
        merge's closed-through starts just before it.
      - ``lateness`` covers hits of crossings before the end of
-       initialization. Resync is not built yet.
+       initialization, the voter, merge and collector unit tests resync in
+       mid-traffic, and ``resync`` sends late hits of discarded crossings
+       after a resync at the top level.
    * - DR-15
      - A masked strip on a busy port reads the mask every cycle, so a copy
        that waits for an idle reader never runs and configuration locks.
@@ -169,5 +176,4 @@ interface specification and the design before the units were written.
      - serious
      - Hits carry the 3-bit count of crossing resets and the history matches
        BCID and count together, which is unique over eight crossings.
-     - Built into the ports and the history. The test needs the
-       crossing-reset command, which is not built yet.
+     - ``bcr_move``, in both builds.

@@ -63,19 +63,54 @@ Record                                                     Written when
                                                            strips and 1/8 strips per z unit; mask of layers
                                                            hit, hexadecimal)
 ``A <xing>``                                               an apply is received in crossing xing
+``K <xing> <phase> <codeword>``                            a fast command is transferred in crossing xing
+                                                           (phase decimal, codeword hexadecimal)
+``P <xing> <phase>``                                       ``cal_pulse`` is high in crossing xing
+``W <xing>``                                               the testbench withholds the fit result of crossing
+                                                           xing from the framer
 ``U <xing> <bank> <offset> <byte>``                        a bank byte is deposited in crossing xing
+``S <xing> <phase> <address> <byte>``                      a register byte written over I2C is acknowledged;
+                                                           xing and phase (decimal) are those of the ninth
+                                                           SCL rising edge of the byte
+``Q <xing> <phase> <address> <byte>``                      a register byte is read over I2C, with the value
+                                                           seen, at the ninth SCL rising edge of the byte
 ``N <index> <value>``                                      a counter value at the end of the run (index in
                                                            hexadecimal)
 ``C <option>``                                             a check option of the test: ``noframes``
                                                            (overflow tests), ``efficiency``, ``fit``
 =========================================================  ===================================================
 
-The model takes the bank and epoch of every crossing from the ``A`` and ``U``
-records. Because the fast-command decoder is not built yet, the testbench
-forces the apply inputs of ``msf_config`` instead of sending the command, and
-it deposits bytes only into the shadow bank, well away from an epoch boundary
-or a copy. The model cannot place the end of a copy exactly, so an apply
+The model decodes the ``K`` records as the decoder must. It takes from them the
+crossing resets (BCID and BCR count of every crossing), orbit marks,
+calibration pulses, resyncs and applies, and adds to the applies the crossings
+of the ``A`` records. A withheld fit result makes a frame without segments and,
+with ``WATCHDOG`` above zero, a watchdog resync 16 crossings later. The model
+takes the bank and epoch of every crossing from the applies and the ``U``
+records. The ``epoch`` test forces the apply inputs of ``msf_config``
+instead of sending the command, and it deposits bytes only into the shadow
+bank, well away from an epoch boundary or a copy. The model cannot place the end of a copy exactly, so an apply
 received less than 520 cycles after a drain ends fails the check.
+
+The model commits every ``S`` record into the shadow bank that is current at
+its crossing, and holds one received from the first crossing of an epoch to the
+end of its drain until after the copy. A ``COEF`` entry commits at its byte 14,
+and the multi-byte global registers at their highest byte. The interface
+specification commits a write within a few cycles of the ninth SCL rising edge,
+and the model takes that as at most 64 cycles. A write whose window holds the
+first crossing of an epoch fails the check, so tests keep writes away from it.
+The model does not follow an accepted change of ``ORBIT_LENGTH`` and fails the
+check on one. Of the ``Q`` records it compares ``ID``, ``BUILD`` and, away from
+an epoch switch, ``EPOCH``. The testbench itself compares every other byte it
+reads with the values it wrote and the reset values. Tests that read the
+counters through the pins log those values as the ``N`` records and check the
+vote counters and ``I2C_TIMEOUTS`` themselves.
+
+Hits transferred in the crossing before a resync may be flushed before they are
+counted, so the checker accepts ``LATE_HITS`` and ``OUT_OF_WINDOW_HITS`` in a
+range for them. It also fails two cases that the interface specification does
+not settle, so tests avoid them: a resync that acts before the epoch switch of
+an accepted apply, and a calibration command that acts in the crossing of the
+pending pulse.
 
 Test plan
 ---------
@@ -100,23 +135,85 @@ Fit accuracy against NumPy                      every test with segments
 Epoch switch, drain, copy, refusal, posting     configuration unit test
 Epoch switch under traffic, refused apply,      ``epoch``, both builds
 partial updates carried by the copy
-Crossing reset moving the BCID back (DR-18)     not yet possible, needs the fast-command decoder
-Resync with late hits of discarded crossings    not yet possible, needs the fast-command decoder
-Three flops per voted bit after synthesis       not yet possible, voting is not built
-Upset injection in voted and protected state    not yet possible, voting and SECDED are not built
+Every fast command clean, with one and two bit  ``fcmd``, both builds
+errors, unassigned codes, two or three
+commands in one crossing, commands in
+initialization and in its first cycle after
+Crossing resets moving the BCID back while      ``bcr_move``, both builds
+late hits arrive, BCR count wrap (DR-6, DR-18)
+Orbit marks at and off the orbit start, wrap    ``orbit``, both builds
+at a configured orbit length, BCR_VALUE at
+and past the orbit end
+Resyncs in mid-traffic, one inside the          ``resync``, both builds
+alignment frames of another, late hits of
+discarded crossings, a calibration pulse
+pending across the resync
+End-of-window bursts with the watchdog on and   ``watchdog_burst``
+no resync (DR-1)
+A withheld fit result and exactly one watchdog  ``watchdog_stall``, both builds
+resync (DR-1)
+Calibration pulses after a delay, answered by   ``calibration``, both builds (delay 5 large, 0
+the front end, a second one while pending       small)
+Apply, resync in its drain, accepted apply      ``epoch_resync``, both builds
+(DR-8)
+Every register class through the pins:          ``regs``, both builds
+reset values, refused and staged orbit
+lengths, staged ``BCR_VALUE``, read-only and
+unused addresses, a sample of every table in
+the shadow and after an apply in the live
+range, read capture, increment across table
+and range boundaries, wrap, current-address
+reads, a wrong target address, 100 kHz,
+400 kHz and glitches, counters through the
+pins
+Reset alone, reset values through the pins      ``reset_alone``, both builds
+Reset with hits in flight, in a held I2C        ``reset_ports``, both builds
+write, with a calibration pending and while
+the target drives SDA; hit, I2C start and
+fast command in the first cycles after reset,
+an address acknowledge due in initialization,
+commands in initialization; normal operation
+after
+Apply with six crossings in flight, second      ``epoch_double``, both builds
+apply in its drain refused and flagged in
+``STATUS``, apply after the copy
+Two partial updates over I2C, each applied,     ``epoch_partial``, both builds
+the second epoch holding both (DR-7)
+Shadow rewrites over I2C at full traffic, a     ``epoch_rewrite``, both builds
+write held through the drain and committed
+after the copy
+Three flops per voted bit after synthesis       ``make synth`` (not yet run on the voted RTL)
+2,000 upsets in voted and protected state       ``upsets``, both builds
+Accumulator upsets confined to one crossing     ``accumulator_upsets``, both builds
+Upsets in parity-checked queue and pipeline     ``dr5_upsets``, both builds
+fields (DR-5)
 ==============================================  =====================================================
 
 Measures
 --------
 
 Loss. The loss run draws a Poisson cluster count of mean 6 for every
-crossing, takes eight of them from a track in half of the crossings with at
-least eight, and sends them with arrival jitter of 0 to 6 crossings. It fails
-on any queue drop, forced close, hit-buffer overflow or parity drop, and on any
-cycle in which the block held back a waiting hit. Hits that the front-end model
-itself delivers after the window (its two layers share one port) are counted
-as late by the block and predicted by the model, and the run reports their
-number.
+crossing, takes one cluster per layer from a track in half of the crossings
+with at least that many, and sends each cluster with an arrival jitter of 0 to
+6 crossings. Each port of the front-end model sends its released strips in
+deadline order. When a new cluster would make its port miss a deadline, even
+in that order, its release is moved earlier, down to the start of its
+crossing, so the jitter is bounded by the time the port's queue leaves it and
+the model keeps its own lateness contract. Shadow writes of offsets, mask bytes
+and coefficient entries run over I2C at 1 MHz for the whole run, with the
+scrub enabled.
+
+The run fails on any of these:
+
+* a late or out-of-window hit, or a strip that the front-end model delivered
+  after its window;
+* a queue drop, forced close or hit-buffer overflow;
+* a queue, pipeline or cell parity error;
+* a cycle in which the block held back a waiting hit;
+* a cycle in which the voter raised ``vote_stall`` (DR-3).
+
+The run reports how many clusters the front-end model released earlier and
+by how many cycles in total.
 
 Efficiency. A track that hits at least 6 of 8 layers (3 of 4 in the small
 build) counts as found when one segment of its crossing was fitted to at least
@@ -127,3 +224,39 @@ chamber's strip resolution and is not part of it.
 Fit accuracy. For every segment the checker repeats the least-squares fit of
 the segment's own hits in double precision with NumPy and compares slope and
 intercept in units of their least significant bits.
+
+Upsets. The ``upsets`` test injects 2,000 single-bit upsets during random
+traffic, alternating between one copy of a voted register and one bit of an
+ECC-protected table word (strip masks, offsets and coefficient sets, either
+bank). The checker bound to every ``msf_tmr_reg`` enters its register in the
+injector's list, so every voted register in the design can be hit without a
+list kept by hand. A table word is hit again only after the scrub has written
+it back. Every frame must match the model bit for bit. ``VOTE_MISMATCHES``
+must equal the voted upsets, each ``VOTES_`` counter the upsets in its own
+unit, and ``ECC_CORRECTED`` the table upsets, with ``ECC_UNCORRECTABLE`` at
+zero.
+
+The ``accumulator_upsets`` test flips 300 bits of accumulator words. The cell
+belongs to the latest crossing with its bank and tag, and the run log names
+that crossing when it can still be open. Its frame may differ from the model,
+and every other frame must match bit for bit. The ``dr5_upsets`` test flips
+300 bank, sequence, marker or parity bits of port queue entries behind the
+head. Each such entry must be dropped and counted in ``QUEUE_PARITY_DROPS``,
+and only the entry's own crossing may differ. The voter's parity-covered
+pipeline fields have no backdoor names in the design, so they are not
+injected, and the test fails until they have.
+
+Invariants. Two checkers run in every top-level test. The voting checker,
+bound to ``msf_tmr_reg``, requires that the output is the bitwise vote of the
+three copies, that ``mismatch`` is high exactly when the copies differ and
+that every difference is gone one cycle later. The epoch checker, bound in
+``msf_top``, records the bank, epoch and epoch-start flag of every crossing
+from ``xing_bank``, ``xing_epoch`` and ``xing_epoch_first`` in its phase 1.
+It requires that these entries never change while the crossing is in flight,
+that a new epoch increments the epoch number and swaps the bank, and that the
+mask reads of the intake ports, the queue entries, the clusters entering the
+voter and the coefficient reads of the fitter use the bank of their own
+crossing. The frame header of each crossing must carry its epoch and an EPOCH
+flag exactly when its epoch differs from the previous crossing's. Fits of
+consecutive crossings overlap by ten cycles, so a coefficient read in the
+overlap passes with the bank of either crossing.
