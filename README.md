@@ -131,6 +131,16 @@ reports them without failing. Nothing here fails CI.
     mean 6, so this is the port bandwidth of the small build at that
     occupancy. The large build passes the same run with shadow writes
     through I2C active.
+  - `epoch_double` in the large build: after the refused second apply, a
+    third apply through the command port was not taken (`STATUS` reads 0x01
+    and `EPOCH` 1 where 0x00 and 2 were expected). The small build passes.
+    Whether the third apply lands inside the bank copy of the large build,
+    which takes up to 465 cycles, was not settled.
+  - `epoch_rewrite` in the large build: frames match the model, but the
+    fit-accuracy check finds 1,667 segments more than 1 LSB from NumPy (worst
+    5.7 LSB) after the shadow rewrites take effect. The small build passes.
+    Whether the rewritten coefficients still describe the layer positions
+    the check fits with was not settled.
   - `regs` (both builds) sends its register traffic at 100 kHz, 400 kHz and
     1 MHz and did not finish within the time it was given here (more than 12
     minutes per build), so its outcome is not known.
