@@ -37,9 +37,10 @@ export SYNTH_CANONICALIZE_TCL = syn/keep_units.tcl
 # above any module so that no other module keeps its hierarchy.
 export SYNTH_MINIMUM_KEEP_SIZE = 100000000
 
-# The strip masks and offsets (13,312 bits) are read on several ports or in
-# full every cycle, so they stay in flops and may exceed one macro.
-export SYNTH_MEMORY_MAX_BITS = 16384
+# The strip masks and offsets are read on several ports or in full every
+# cycle, so they stay in flops. With check bits the offsets hold 19,456 bits,
+# more than one macro.
+export SYNTH_MEMORY_MAX_BITS = 32768
 
 # Floorplan
 export CORE_UTILIZATION = 40
