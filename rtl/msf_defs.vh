@@ -119,6 +119,8 @@
 `define MSF_CNT_VOTES_COUNTERS 30
 `define MSF_CNT_I2C_TIMEOUTS 31
 `define MSF_CNT_INC_W 3
+// Increment of one counter per cycle, enough for a bad cell in every bank of every lane
+`define MSF_CNT_STEP_W 10
 
 // Register map
 `define MSF_REG_ADDR_W 16

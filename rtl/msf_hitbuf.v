@@ -28,7 +28,8 @@ module msf_hitbuf #(
     output [       NUM_LAYERS*HB_SLOTS-1:0] rd_valid,
     output [NUM_LAYERS*HB_SLOTS*CENT_W-1:0] rd_centroid,
     output                                  ovf_valid,
-    output [                `MSF_SEQ_W-1:0] ovf_seq
+    output [                `MSF_SEQ_W-1:0] ovf_seq,
+    output                                  vote_mismatch
 );
 
   localparam BANKS = `MSF_HB_BANKS;
@@ -114,21 +115,34 @@ module msf_hitbuf #(
     end
   endgenerate
 
-  // Report clusters that find no slot
-  reg ovf_valid_reg;
-  reg [`MSF_SEQ_W-1:0] ovf_seq_reg;
+  // Report clusters that find no slot. The report is voted, because its
+  // crossing picks the frame that is flagged.
+  wire ovf_valid_reg;
+  wire [`MSF_SEQ_W-1:0] ovf_seq_reg;
+  wire ovf_mismatch;
+  reg vote_mismatch_reg;
+
+  msf_tmr_reg #(
+      .WIDTH(1 + `MSF_SEQ_W)
+  ) u_overflow (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({s_clu_valid && !wr_room, s_clu_seq}),
+      .q({ovf_valid_reg, ovf_seq_reg}),
+      .mismatch(ovf_mismatch)
+  );
 
   always @(posedge clk) begin
     if (rst) begin
-      ovf_valid_reg <= 1'b0;
-      ovf_seq_reg   <= {`MSF_SEQ_W{1'b0}};
+      vote_mismatch_reg <= 1'b0;
     end else begin
-      ovf_valid_reg <= s_clu_valid && !wr_room;
-      ovf_seq_reg   <= s_clu_seq;
+      vote_mismatch_reg <= ovf_mismatch;
     end
   end
 
   assign ovf_valid = ovf_valid_reg;
   assign ovf_seq   = ovf_seq_reg;
+  assign vote_mismatch = vote_mismatch_reg;
 
 endmodule

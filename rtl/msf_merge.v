@@ -34,8 +34,8 @@ module msf_merge #(
     output                         queue_drop_valid,
     output [       `MSF_SEQ_W-1:0] queue_drop_seq,
     output                         forced_close_valid,
-    output                         parity_drop_valid,
-    output                         vote_mismatch
+    output [   `MSF_CNT_INC_W-1:0] parity_drop_count,
+    output [   `MSF_CNT_INC_W-1:0] vote_mismatch_count
 );
 
   localparam SEQ_W = `MSF_SEQ_W;
@@ -43,6 +43,8 @@ module msf_merge #(
   localparam EARLY_XINGS = DEADLINE_XINGS - 1;
   localparam BANK_SPAN = `MSF_ACC_BANKS;
   localparam [SEQ_W-1:0] INIT_CLOSED = `MSF_INIT_XINGS - 1;
+  localparam INC_W = `MSF_CNT_INC_W;
+  localparam NUM_VOTED = 4;
 
   // Entry fields
   localparam LAYER_BIT = CENT_W;
@@ -62,8 +64,9 @@ module msf_merge #(
   reg     [         PORT_W-1:0] round_robin_next;
   wire    [         PORT_W-1:0] drop_robin_reg;
   reg     [         PORT_W-1:0] drop_robin_next;
-  wire    [                2:0] mismatch;
-  reg                           vote_mismatch_reg;
+  wire    [      NUM_VOTED-1:0] mismatch;
+  reg     [          INC_W-1:0] vote_mismatch_count_reg;
+  reg     [          INC_W-1:0] mismatch_sum;
   wire    [          SEQ_W-1:0] deadline_seq;
   wire    [          SEQ_W-1:0] deadline_distance;
   wire                          deadline;
@@ -93,30 +96,41 @@ module msf_merge #(
   reg                           drop_found;
   reg     [         PORT_W-1:0] drop_port;
   reg     [         PORT_W-1:0] rotated_drop;
-  reg                           parity_found;
-  reg     [         PORT_W-1:0] parity_port;
+  reg     [          INC_W-1:0] parity_count;
   reg     [      NUM_PORTS-1:0] pop;
   reg     [        ENTRY_W-1:0] grant_entry;
   reg     [          SEQ_W-1:0] pend_distance;
   integer                       grant_step;
   integer                       drop_step;
   integer                       parity_scan;
+  integer                       mismatch_scan;
   integer                       pop_scan;
   integer                       close_scan;
   integer                       pend_scan;
 
-  // Output registers
-  reg                           clu_valid_reg;
-  reg     [          SEQ_W-1:0] clu_seq_reg;
-  reg                           clu_bank_reg;
-  reg     [        LAYER_W-1:0] clu_layer_reg;
-  reg     [         CENT_W-1:0] clu_centroid_reg;
-  reg                           close_valid_reg;
-  reg     [          SEQ_W-1:0] close_seq_reg;
-  reg                           queue_drop_valid_reg;
-  reg     [          SEQ_W-1:0] queue_drop_seq_reg;
-  reg                           forced_close_valid_reg;
-  reg                           parity_drop_valid_reg;
+  // Voted output register
+  wire                          clu_valid_reg;
+  wire    [          SEQ_W-1:0] clu_seq_reg;
+  wire                          clu_bank_reg;
+  wire    [        LAYER_W-1:0] clu_layer_reg;
+  wire    [         CENT_W-1:0] clu_centroid_reg;
+  wire                          close_valid_reg;
+  wire    [          SEQ_W-1:0] close_seq_reg;
+  wire                          queue_drop_valid_reg;
+  wire    [          SEQ_W-1:0] queue_drop_seq_reg;
+  wire                          forced_close_valid_reg;
+  wire    [          INC_W-1:0] parity_drop_count_reg;
+  reg                           clu_valid_next;
+  reg     [          SEQ_W-1:0] clu_seq_next;
+  reg                           clu_bank_next;
+  reg     [        LAYER_W-1:0] clu_layer_next;
+  reg     [         CENT_W-1:0] clu_centroid_next;
+  reg                           close_valid_next;
+  reg     [          SEQ_W-1:0] close_seq_next;
+  reg                           queue_drop_valid_next;
+  reg     [          SEQ_W-1:0] queue_drop_seq_next;
+  reg                           forced_close_valid_next;
+  reg     [          INC_W-1:0] parity_drop_count_next;
 
   // Force the crossing whose deadline is next in the last phase, so that its
   // close is in the output register in phase 0 (cycle 90)
@@ -198,25 +212,20 @@ module msf_merge #(
     end
   end
 
-  // Pick one parity error
+  // Count the parity errors, each popped in the cycle it is found
   always @* begin
-    parity_found = 1'b0;
-    parity_port  = {PORT_W{1'b0}};
-    for (parity_scan = NUM_PORTS - 1; parity_scan >= 0; parity_scan = parity_scan - 1) begin
-      if (parity_bad[parity_scan]) begin
-        parity_found = 1'b1;
-        parity_port  = parity_scan[PORT_W-1:0];
-      end
+    parity_count = {INC_W{1'b0}};
+    for (parity_scan = 0; parity_scan < NUM_PORTS; parity_scan = parity_scan + 1) begin
+      parity_count = parity_count + {{(INC_W - 1) {1'b0}}, parity_bad[parity_scan]};
     end
   end
 
   // Pop heads
   always @* begin
     for (pop_scan = 0; pop_scan < NUM_PORTS; pop_scan = pop_scan + 1) begin
-      pop[pop_scan] = stale_marker[pop_scan] || take_marker[pop_scan] ||
+      pop[pop_scan] = stale_marker[pop_scan] || take_marker[pop_scan] || parity_bad[pop_scan] ||
           (grant_found && (grant_port == pop_scan[PORT_W-1:0])) ||
-          (drop_found && (drop_port == pop_scan[PORT_W-1:0])) ||
-          (parity_found && (parity_port == pop_scan[PORT_W-1:0]));
+          (drop_found && (drop_port == pop_scan[PORT_W-1:0]));
     end
   end
 
@@ -311,46 +320,83 @@ module msf_merge #(
       .mismatch(mismatch[2])
   );
 
-  // Register the outputs
-  always @(posedge clk) begin
-    if (rst) begin
-      clu_valid_reg          <= 1'b0;
-      clu_seq_reg            <= {SEQ_W{1'b0}};
-      clu_bank_reg           <= 1'b0;
-      clu_layer_reg          <= {LAYER_W{1'b0}};
-      clu_centroid_reg       <= {CENT_W{1'b0}};
-      close_valid_reg        <= 1'b0;
-      close_seq_reg          <= {SEQ_W{1'b0}};
-      queue_drop_valid_reg   <= 1'b0;
-      queue_drop_seq_reg     <= {SEQ_W{1'b0}};
-      forced_close_valid_reg <= 1'b0;
-      parity_drop_valid_reg  <= 1'b0;
-    end else begin
-      clu_valid_reg          <= grant_found && !resync_load;
-      close_valid_reg        <= close_now && !resync_load;
-      queue_drop_valid_reg   <= drop_found && !resync_load;
-      forced_close_valid_reg <= forced_now && !resync_load;
-      parity_drop_valid_reg  <= parity_found && !resync_load;
-      if (grant_found) begin
-        clu_seq_reg      <= grant_entry[SEQ_LSB+:SEQ_W];
-        clu_bank_reg     <= grant_entry[BANK_BIT];
-        clu_layer_reg    <= {grant_port, grant_entry[LAYER_BIT]};
-        clu_centroid_reg <= grant_entry[CENT_W-1:0];
-      end
-      if (close_now) begin
-        close_seq_reg <= close_seq;
-      end
-      if (drop_found) begin
-        queue_drop_seq_reg <= head_seq[drop_port*SEQ_W+:SEQ_W];
-      end
+  // Load the output register. The crossing, bank and valid fields of its
+  // cluster, close and drop would move an operation into another crossing, so
+  // the whole register is voted.
+  always @* begin
+    clu_valid_next          = grant_found && !resync_load;
+    clu_seq_next            = clu_seq_reg;
+    clu_bank_next           = clu_bank_reg;
+    clu_layer_next          = clu_layer_reg;
+    clu_centroid_next       = clu_centroid_reg;
+    close_valid_next        = close_now && !resync_load;
+    close_seq_next          = close_seq_reg;
+    queue_drop_valid_next   = drop_found && !resync_load;
+    queue_drop_seq_next     = queue_drop_seq_reg;
+    forced_close_valid_next = forced_now && !resync_load;
+    parity_drop_count_next  = resync_load ? {INC_W{1'b0}} : parity_count;
+    if (grant_found) begin
+      clu_seq_next      = grant_entry[SEQ_LSB+:SEQ_W];
+      clu_bank_next     = grant_entry[BANK_BIT];
+      clu_layer_next    = {grant_port, grant_entry[LAYER_BIT]};
+      clu_centroid_next = grant_entry[CENT_W-1:0];
+    end
+    if (close_now) begin
+      close_seq_next = close_seq;
+    end
+    if (drop_found) begin
+      queue_drop_seq_next = head_seq[drop_port*SEQ_W+:SEQ_W];
+    end
+  end
+
+  msf_tmr_reg #(
+      .WIDTH(4 + 3 * SEQ_W + 1 + LAYER_W + CENT_W + INC_W)
+  ) u_output (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({
+        clu_valid_next,
+        clu_seq_next,
+        clu_bank_next,
+        clu_layer_next,
+        clu_centroid_next,
+        close_valid_next,
+        close_seq_next,
+        queue_drop_valid_next,
+        queue_drop_seq_next,
+        forced_close_valid_next,
+        parity_drop_count_next
+      }),
+      .q({
+        clu_valid_reg,
+        clu_seq_reg,
+        clu_bank_reg,
+        clu_layer_reg,
+        clu_centroid_reg,
+        close_valid_reg,
+        close_seq_reg,
+        queue_drop_valid_reg,
+        queue_drop_seq_reg,
+        forced_close_valid_reg,
+        parity_drop_count_reg
+      }),
+      .mismatch(mismatch[3])
+  );
+
+  // Count the voted registers corrected in this cycle
+  always @* begin
+    mismatch_sum = {INC_W{1'b0}};
+    for (mismatch_scan = 0; mismatch_scan < NUM_VOTED; mismatch_scan = mismatch_scan + 1) begin
+      mismatch_sum = mismatch_sum + {{(INC_W - 1) {1'b0}}, mismatch[mismatch_scan]};
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      vote_mismatch_reg <= 1'b0;
+      vote_mismatch_count_reg <= {INC_W{1'b0}};
     end else begin
-      vote_mismatch_reg <= |mismatch;
+      vote_mismatch_count_reg <= mismatch_sum;
     end
   end
 
@@ -365,7 +411,7 @@ module msf_merge #(
   assign queue_drop_valid   = queue_drop_valid_reg;
   assign queue_drop_seq     = queue_drop_seq_reg;
   assign forced_close_valid = forced_close_valid_reg;
-  assign parity_drop_valid  = parity_drop_valid_reg;
-  assign vote_mismatch      = vote_mismatch_reg;
+  assign parity_drop_count  = parity_drop_count_reg;
+  assign vote_mismatch_count = vote_mismatch_count_reg;
 
 endmodule

@@ -46,6 +46,7 @@ module msf_top #(
   localparam OFFSETS_W = 2 * NUM_LAYERS * NUM_SLOPES * (OFFSET_W + `MSF_ECC_OFFSET_W);
   localparam COUNTERS_W = `MSF_NUM_COUNTERS * `MSF_CNT_W;
   localparam INC_W = `MSF_CNT_INC_W;
+  localparam STEP_W = `MSF_CNT_STEP_W;
 
   // Crossing timer
   wire [`MSF_PHASE_W-1:0] phase;
@@ -86,7 +87,7 @@ module msf_top #(
   wire [INC_W-1:0] ecc_corrected;
   wire ecc_uncorrectable;
   wire config_mismatch;
-  wire counters_mismatch;
+  wire [STEP_W-1:0] counters_mismatch;
   wire reg_wr_valid;
   wire reg_rd_valid;
   wire [`MSF_REG_ADDR_W-1:0] reg_addr;
@@ -106,8 +107,9 @@ module msf_top #(
   wire [NUM_PORTS*SEQ_W-1:0] late_seq;
   wire [NUM_PORTS-1:0] oow_valid;
   wire [NUM_PORTS-1:0] intake_mismatch;
-  wire merge_mismatch;
-  wire voter_mismatch;
+  wire [INC_W-1:0] merge_mismatch;
+  wire [STEP_W-1:0] voter_mismatch;
+  wire hitbuf_mismatch;
   wire collector_mismatch;
   wire fitter_mismatch;
   wire framer_mismatch;
@@ -125,7 +127,7 @@ module msf_top #(
   wire queue_drop_valid;
   wire [SEQ_W-1:0] queue_drop_seq;
   wire forced_close_valid;
-  wire queue_parity_valid;
+  wire [INC_W-1:0] queue_parity_count;
 
   // Voter offers
   wire [NUM_SLOPES-1:0] offer_valid;
@@ -135,8 +137,9 @@ module msf_top #(
   wire [NUM_SLOPES*`MSF_VOTE_COUNT_W-1:0] offer_count;
   wire voter_close_valid;
   wire [SEQ_W-1:0] voter_close_seq;
-  wire pipe_parity_valid;
-  wire cell_parity_valid;
+  wire [STEP_W-1:0] pipe_parity_count;
+  wire [STEP_W-1:0] cell_parity_count;
+  wire [STEP_W-1:0] voter_table_err_count;
 
   // Hit buffer
   wire [SEQ_W-1:0] hb_rd_seq;
@@ -182,8 +185,10 @@ module msf_top #(
 
   // Counters
   localparam VOTE_UNITS = `MSF_CNT_VOTES_COUNTERS - `MSF_CNT_VOTES_TIMER + 1;
-  wire [`MSF_NUM_COUNTERS*INC_W-1:0] counter_inc;
-  wire [VOTE_UNITS-1:0] vote_mismatch;
+  wire [`MSF_NUM_COUNTERS*STEP_W-1:0] counter_inc;
+  wire [VOTE_UNITS*STEP_W-1:0] vote_inc;
+  reg [STEP_W-1:0] vote_total;
+  reg [STEP_W-1:0] vote_total_reg;
   wire [COUNTERS_W-1:0] counters;
 
   msf_timer u_timer (
@@ -390,8 +395,8 @@ module msf_top #(
       .queue_drop_valid(queue_drop_valid),
       .queue_drop_seq(queue_drop_seq),
       .forced_close_valid(forced_close_valid),
-      .parity_drop_valid(queue_parity_valid),
-      .vote_mismatch(merge_mismatch)
+      .parity_drop_count(queue_parity_count),
+      .vote_mismatch_count(merge_mismatch)
   );
 
   msf_voter #(
@@ -423,11 +428,12 @@ module msf_top #(
       .m_offer_count(offer_count),
       .m_close_valid(voter_close_valid),
       .m_close_seq(voter_close_seq),
-      .pipe_parity_valid(pipe_parity_valid),
-      .cell_parity_valid(cell_parity_valid),
+      .pipe_parity_count(pipe_parity_count),
+      .cell_parity_count(cell_parity_count),
       .table_err_valid(table_err_valid[NUM_PORTS]),
       .table_err_seq(table_err_seq[NUM_PORTS*SEQ_W+:SEQ_W]),
-      .vote_mismatch(voter_mismatch)
+      .table_err_count(voter_table_err_count),
+      .vote_mismatch_count(voter_mismatch)
   );
 
   msf_hitbuf #(
@@ -447,7 +453,8 @@ module msf_top #(
       .rd_valid(hb_rd_valid),
       .rd_centroid(hb_rd_centroid),
       .ovf_valid(hb_ovf_valid),
-      .ovf_seq(hb_ovf_seq)
+      .ovf_seq(hb_ovf_seq),
+      .vote_mismatch(hitbuf_mismatch)
   );
 
   msf_collector #(
@@ -560,79 +567,124 @@ module msf_top #(
   );
 
   // Count events per cycle
-  function automatic [INC_W-1:0] count_ones;
+  function automatic [STEP_W-1:0] count_ones;
     input [NUM_PORTS-1:0] bits;
     integer index;
     begin
-      count_ones = {INC_W{1'b0}};
+      count_ones = {STEP_W{1'b0}};
       for (index = 0; index < NUM_PORTS; index = index + 1) begin
-        count_ones = count_ones + {{(INC_W - 1) {1'b0}}, bits[index]};
+        count_ones = count_ones + {{(STEP_W - 1) {1'b0}}, bits[index]};
       end
     end
   endfunction
 
   // Route events to counters
-  function automatic [INC_W-1:0] one_event;
+  function automatic [STEP_W-1:0] one_event;
     input event_valid;
     begin
-      one_event = {{(INC_W - 1) {1'b0}}, event_valid};
+      one_event = {{(STEP_W - 1) {1'b0}}, event_valid};
     end
   endfunction
 
-  assign counter_inc[`MSF_CNT_LATE*INC_W+:INC_W] = count_ones(late_valid);
-  assign counter_inc[`MSF_CNT_OUT_OF_WINDOW*INC_W+:INC_W] = count_ones(oow_valid);
-  assign counter_inc[`MSF_CNT_QUEUE_DROPS*INC_W+:INC_W] = one_event(queue_drop_valid);
-  assign counter_inc[`MSF_CNT_HITBUF_OVF*INC_W+:INC_W] = one_event(hb_ovf_valid);
-  assign counter_inc[`MSF_CNT_FORCED_CLOSES*INC_W+:INC_W] = one_event(forced_close_valid);
-  assign counter_inc[`MSF_CNT_CAND_OVF*INC_W+:INC_W] = one_event(cand_ovf_valid);
-  assign counter_inc[`MSF_CNT_QUEUE_PARITY*INC_W+:INC_W] = one_event(queue_parity_valid);
-  assign counter_inc[`MSF_CNT_PIPE_PARITY*INC_W+:INC_W] = one_event(pipe_parity_valid);
-  assign counter_inc[`MSF_CNT_CELL_PARITY*INC_W+:INC_W] = one_event(cell_parity_valid);
-  assign counter_inc[`MSF_CNT_VOTE_MISMATCH*INC_W+:INC_W] = one_event(|vote_mismatch);
-  assign counter_inc[`MSF_CNT_ECC_CORRECTED*INC_W+:INC_W] = ecc_corrected;
-  assign counter_inc[`MSF_CNT_ECC_UNCORRECTABLE*INC_W+:INC_W] = one_event(
-      ecc_uncorrectable || |table_err_valid
-  );
-  assign counter_inc[`MSF_CNT_APPLIES*INC_W+:INC_W] = one_event(apply_accepted_valid);
-  assign counter_inc[`MSF_CNT_APPLIES_REFUSED*INC_W+:INC_W] = one_event(apply_refused_valid);
-  assign counter_inc[`MSF_CNT_RESYNCS*INC_W+:INC_W] = one_event(fcmd_resync_load);
-  assign counter_inc[`MSF_CNT_WATCHDOG_RESYNCS*INC_W+:INC_W] = one_event(watchdog_resync_load);
-  assign counter_inc[`MSF_CNT_FCMD_CORRECTED*INC_W+:INC_W] = one_event(fcmd_corrected_valid);
-  assign counter_inc[`MSF_CNT_FCMD_DROPPED*INC_W+:INC_W] = {{(INC_W - 2) {1'b0}}, fcmd_dropped_count};
-  assign counter_inc[`MSF_CNT_ORBITS*INC_W+:INC_W] = one_event(orbit_valid);
-  assign counter_inc[`MSF_CNT_ORBIT_ERRORS*INC_W+:INC_W] = one_event(orbit_error_valid);
-  assign counter_inc[`MSF_CNT_I2C_TIMEOUTS*INC_W+:INC_W] = one_event(i2c_timeout_valid);
+  function automatic [STEP_W-1:0] widen;
+    input [INC_W-1:0] count;
+    begin
+      widen = {{(STEP_W - INC_W) {1'b0}}, count};
+    end
+  endfunction
 
-  // Count voting corrections per unit
+  assign counter_inc[`MSF_CNT_LATE*STEP_W+:STEP_W] = count_ones(late_valid);
+  assign counter_inc[`MSF_CNT_OUT_OF_WINDOW*STEP_W+:STEP_W] = count_ones(oow_valid);
+  assign counter_inc[`MSF_CNT_QUEUE_DROPS*STEP_W+:STEP_W] = one_event(queue_drop_valid);
+  assign counter_inc[`MSF_CNT_HITBUF_OVF*STEP_W+:STEP_W] = one_event(hb_ovf_valid);
+  assign counter_inc[`MSF_CNT_FORCED_CLOSES*STEP_W+:STEP_W] = one_event(forced_close_valid);
+  assign counter_inc[`MSF_CNT_CAND_OVF*STEP_W+:STEP_W] = one_event(cand_ovf_valid);
+  assign counter_inc[`MSF_CNT_QUEUE_PARITY*STEP_W+:STEP_W] = widen(queue_parity_count);
+  assign counter_inc[`MSF_CNT_PIPE_PARITY*STEP_W+:STEP_W] = pipe_parity_count;
+  assign counter_inc[`MSF_CNT_CELL_PARITY*STEP_W+:STEP_W] = cell_parity_count;
+  assign counter_inc[`MSF_CNT_VOTE_MISMATCH*STEP_W+:STEP_W] = vote_total_reg;
+  assign counter_inc[`MSF_CNT_ECC_CORRECTED*STEP_W+:STEP_W] = widen(ecc_corrected);
+  assign counter_inc[`MSF_CNT_ECC_UNCORRECTABLE*STEP_W+:STEP_W] = one_event(ecc_uncorrectable) +
+      count_ones(table_err_valid[NUM_PORTS-1:0]) + voter_table_err_count +
+      one_event(table_err_valid[NUM_PORTS+1]);
+  assign counter_inc[`MSF_CNT_APPLIES*STEP_W+:STEP_W] = one_event(apply_accepted_valid);
+  assign counter_inc[`MSF_CNT_APPLIES_REFUSED*STEP_W+:STEP_W] = one_event(apply_refused_valid);
+  assign counter_inc[`MSF_CNT_RESYNCS*STEP_W+:STEP_W] = one_event(fcmd_resync_load);
+  assign counter_inc[`MSF_CNT_WATCHDOG_RESYNCS*STEP_W+:STEP_W] = one_event(watchdog_resync_load);
+  assign counter_inc[`MSF_CNT_FCMD_CORRECTED*STEP_W+:STEP_W] = one_event(fcmd_corrected_valid);
+  assign counter_inc[`MSF_CNT_FCMD_DROPPED*STEP_W+:STEP_W] = {
+    {(STEP_W - 2) {1'b0}}, fcmd_dropped_count
+  };
+  assign counter_inc[`MSF_CNT_ORBITS*STEP_W+:STEP_W] = one_event(orbit_valid);
+  assign counter_inc[`MSF_CNT_ORBIT_ERRORS*STEP_W+:STEP_W] = one_event(orbit_error_valid);
+  assign counter_inc[`MSF_CNT_I2C_TIMEOUTS*STEP_W+:STEP_W] = one_event(i2c_timeout_valid);
+
+  // Count voting corrections per unit. The merge, voter, hit buffer and
+  // counters report how many of their voted registers were corrected.
+  assign vote_inc[(`MSF_CNT_VOTES_TIMER-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = one_event(
+      timer_vote_mismatch
+  );
+  assign vote_inc[(`MSF_CNT_VOTES_INTAKE-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = one_event(
+      |intake_mismatch
+  );
+  assign vote_inc[(`MSF_CNT_VOTES_MERGE-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = widen(
+      merge_mismatch
+  );
+  assign vote_inc[(`MSF_CNT_VOTES_VOTER-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = voter_mismatch +
+      one_event(hitbuf_mismatch);
+  assign vote_inc[(`MSF_CNT_VOTES_COLLECTOR-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = one_event(
+      collector_mismatch
+  );
+  assign vote_inc[(`MSF_CNT_VOTES_FITTER-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = one_event(
+      fitter_mismatch
+  );
+  assign vote_inc[(`MSF_CNT_VOTES_FRAMER-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = one_event(
+      framer_mismatch
+  );
+  assign vote_inc[(`MSF_CNT_VOTES_CONFIG-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = one_event(
+      config_mismatch
+  );
+  assign vote_inc[(`MSF_CNT_VOTES_FCMD-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = one_event(
+      fcmd_vote_mismatch || watchdog_vote_mismatch
+  );
+  assign vote_inc[(`MSF_CNT_VOTES_I2C-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = one_event(
+      i2c_mismatch
+  );
+  assign vote_inc[(`MSF_CNT_VOTES_COUNTERS-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] =
+      counters_mismatch;
+
   genvar vote_unit;
   generate
     for (vote_unit = 0; vote_unit < VOTE_UNITS; vote_unit = vote_unit + 1) begin : g_vote_count
-      assign counter_inc[(`MSF_CNT_VOTES_TIMER+vote_unit)*INC_W+:INC_W] = one_event(
-          vote_mismatch[vote_unit]
-      );
+      assign counter_inc[(`MSF_CNT_VOTES_TIMER+vote_unit)*STEP_W+:STEP_W] =
+          vote_inc[vote_unit*STEP_W+:STEP_W];
     end
   endgenerate
 
-  // Voting mismatches by unit, in counter order
-  assign vote_mismatch[`MSF_CNT_VOTES_TIMER-`MSF_CNT_VOTES_TIMER] = timer_vote_mismatch;
-  assign vote_mismatch[`MSF_CNT_VOTES_INTAKE-`MSF_CNT_VOTES_TIMER] = |intake_mismatch;
-  assign vote_mismatch[`MSF_CNT_VOTES_MERGE-`MSF_CNT_VOTES_TIMER] = merge_mismatch;
-  assign vote_mismatch[`MSF_CNT_VOTES_VOTER-`MSF_CNT_VOTES_TIMER] = voter_mismatch;
-  assign vote_mismatch[`MSF_CNT_VOTES_COLLECTOR-`MSF_CNT_VOTES_TIMER] = collector_mismatch;
-  assign vote_mismatch[`MSF_CNT_VOTES_FITTER-`MSF_CNT_VOTES_TIMER] = fitter_mismatch;
-  assign vote_mismatch[`MSF_CNT_VOTES_FRAMER-`MSF_CNT_VOTES_TIMER] = framer_mismatch;
-  assign vote_mismatch[`MSF_CNT_VOTES_CONFIG-`MSF_CNT_VOTES_TIMER] = config_mismatch;
-  assign vote_mismatch[`MSF_CNT_VOTES_FCMD-`MSF_CNT_VOTES_TIMER] = fcmd_vote_mismatch ||
-      watchdog_vote_mismatch;
-  assign vote_mismatch[`MSF_CNT_VOTES_I2C-`MSF_CNT_VOTES_TIMER] = i2c_mismatch;
-  assign vote_mismatch[`MSF_CNT_VOTES_COUNTERS-`MSF_CNT_VOTES_TIMER] = counters_mismatch;
+  // Total of the unit counts, registered to keep the sum off the counter adders
+  integer unit_scan;
+
+  always @* begin
+    vote_total = {STEP_W{1'b0}};
+    for (unit_scan = 0; unit_scan < VOTE_UNITS; unit_scan = unit_scan + 1) begin
+      vote_total = vote_total + vote_inc[unit_scan*STEP_W+:STEP_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      vote_total_reg <= {STEP_W{1'b0}};
+    end else begin
+      vote_total_reg <= vote_total;
+    end
+  end
 
   msf_counters u_counters (
       .clk(clk),
       .rst(rst),
       .inc(counter_inc),
       .counters(counters),
-      .vote_mismatch(counters_mismatch)
+      .vote_mismatch_count(counters_mismatch)
   );
 
   // Pins and results whose units are not connected yet

@@ -37,11 +37,12 @@ module msf_voter #(
     output [NUM_SLOPES*`MSF_VOTE_COUNT_W-1:0] m_offer_count,
     output m_close_valid,
     output [`MSF_SEQ_W-1:0] m_close_seq,
-    output pipe_parity_valid,
-    output cell_parity_valid,
+    output [`MSF_CNT_STEP_W-1:0] pipe_parity_count,
+    output [`MSF_CNT_STEP_W-1:0] cell_parity_count,
     output table_err_valid,
     output [`MSF_SEQ_W-1:0] table_err_seq,
-    output vote_mismatch
+    output [`MSF_CNT_STEP_W-1:0] table_err_count,
+    output [`MSF_CNT_STEP_W-1:0] vote_mismatch_count
 );
 
   localparam SEQ_W = `MSF_SEQ_W;
@@ -51,6 +52,14 @@ module msf_voter #(
   localparam THRESHOLD_W = `MSF_CFG4_W;
   localparam COUNT_W = `MSF_VOTE_COUNT_W;
   localparam LANE_OFFSETS_W = 2 * NUM_LAYERS * OFFSET_CODE_W;
+  localparam STEP_W = `MSF_CNT_STEP_W;
+  localparam CELL_COUNT_W = $clog2(NUM_BANKS + 1);
+
+  // Lane events are summed in groups of eight lanes, then over the groups
+  localparam GROUP_LANES = 8;
+  localparam NUM_GROUPS = (NUM_SLOPES + GROUP_LANES - 1) / GROUP_LANES;
+  localparam GROUP_W = 7;
+  localparam OWN_VOTED = 9;
 
   // Sweep credit, one every four cycles up to the hard limit
   localparam CREDIT_W = 7;
@@ -66,8 +75,7 @@ module msf_voter #(
   wire [CREDIT_W-1:0] credit_reg;
   wire vote_stall_reg;
   wire [SEQ_W-1:0] closed_through_reg;
-  wire [4:0] mismatch;
-  reg vote_mismatch_reg;
+  wire [OWN_VOTED-1:0] mismatch;
 
   // Choose the operation of this cycle. A vote arriving with a resync
   // belongs to a discarded crossing and is dropped. The sweep waits in the
@@ -154,17 +162,9 @@ module msf_voter #(
       .mismatch(mismatch[4])
   );
 
-  always @(posedge clk) begin
-    if (rst) begin
-      vote_mismatch_reg <= 1'b0;
-    end else begin
-      vote_mismatch_reg <= |mismatch;
-    end
-  end
-
   // Find the two open tags of every bank
-  reg [NUM_BANKS*TAG_W-1:0] open_tag_first_reg;
-  reg [NUM_BANKS*TAG_W-1:0] open_tag_second_reg;
+  wire [NUM_BANKS*TAG_W-1:0] open_tag_first_reg;
+  wire [NUM_BANKS*TAG_W-1:0] open_tag_second_reg;
   reg [NUM_BANKS*TAG_W-1:0] open_tag_first_next;
   reg [NUM_BANKS*TAG_W-1:0] open_tag_second_next;
   reg [TAG_W-1:0] open_tag;
@@ -187,76 +187,194 @@ module msf_voter #(
     end
   end
 
-  always @(posedge clk) begin
-    if (rst) begin
-      open_tag_first_reg  <= {NUM_BANKS * TAG_W{1'b0}};
-      open_tag_second_reg <= {NUM_BANKS * TAG_W{1'b0}};
-    end else begin
-      open_tag_first_reg  <= open_tag_first_next;
-      open_tag_second_reg <= open_tag_second_next;
-    end
-  end
+  // Vote the open tags, because a wrong tag lets the sweep clear a live crossing
+  msf_tmr_reg #(
+      .WIDTH(2 * NUM_BANKS * TAG_W)
+  ) u_open_tags (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({open_tag_second_next, open_tag_first_next}),
+      .q({open_tag_second_reg, open_tag_first_reg}),
+      .mismatch(mismatch[5])
+  );
 
-  // Carry the cluster's crossing, threshold and close beside the lanes
-  reg [SEQ_W-1:0] read_seq_reg;
-  reg [SEQ_W-1:0] modify_seq_reg;
-  reg [SEQ_W-1:0] write_seq_reg;
-  reg [SEQ_W-1:0] offer_seq_reg;
+  // Carry the cluster's crossing and the close beside the lanes, voted
+  wire [SEQ_W-1:0] read_seq_reg;
+  wire [SEQ_W-1:0] modify_seq_reg;
+  wire [SEQ_W-1:0] write_seq_reg;
+  wire [SEQ_W-1:0] offer_seq_reg;
+  wire [2:0] close_valid_reg;
+  wire [SEQ_W-1:0] read_close_seq_reg;
+  wire [SEQ_W-1:0] modify_close_seq_reg;
+  wire [SEQ_W-1:0] write_close_seq_reg;
+  wire m_close_valid_reg;
+  wire [SEQ_W-1:0] m_close_seq_reg;
+  wire [2:0] close_valid_next = resync_load ? 3'b000 : {close_valid_reg[1:0], s_close_valid};
+  wire m_close_valid_next = close_valid_reg[2] && !resync_load;
+
+  msf_tmr_reg #(
+      .WIDTH(4 * SEQ_W)
+  ) u_seq_pipe (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({s_clu_seq, read_seq_reg, modify_seq_reg, write_seq_reg}),
+      .q({read_seq_reg, modify_seq_reg, write_seq_reg, offer_seq_reg}),
+      .mismatch(mismatch[6])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(4 + 4 * SEQ_W)
+  ) u_close_pipe (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({
+        close_valid_next,
+        m_close_valid_next,
+        s_close_seq,
+        read_close_seq_reg,
+        modify_close_seq_reg,
+        write_close_seq_reg
+      }),
+      .q({
+        close_valid_reg,
+        m_close_valid_reg,
+        read_close_seq_reg,
+        modify_close_seq_reg,
+        write_close_seq_reg,
+        m_close_seq_reg
+      }),
+      .mismatch(mismatch[7])
+  );
+
+  // Carry the threshold of the cluster's bank
   reg [THRESHOLD_W-1:0] read_threshold_reg;
   reg [THRESHOLD_W-1:0] modify_threshold_reg;
   reg [THRESHOLD_W-1:0] write_threshold_reg;
-  reg [2:0] close_valid_reg;
-  reg [SEQ_W-1:0] read_close_seq_reg;
-  reg [SEQ_W-1:0] modify_close_seq_reg;
-  reg [SEQ_W-1:0] write_close_seq_reg;
-  reg m_close_valid_reg;
-  reg [SEQ_W-1:0] m_close_seq_reg;
-  reg pipe_parity_valid_reg;
-  reg cell_parity_valid_reg;
   wire [THRESHOLD_W-1:0] cluster_threshold = threshold[s_clu_bank*THRESHOLD_W+:THRESHOLD_W];
-  wire [NUM_SLOPES-1:0] lane_cell_error;
-  wire [NUM_SLOPES-1:0] lane_pipe_error;
 
   always @(posedge clk) begin
-    if (rst) begin
-      close_valid_reg <= 3'b000;
-      m_close_valid_reg <= 1'b0;
-      pipe_parity_valid_reg <= 1'b0;
-      cell_parity_valid_reg <= 1'b0;
-    end else begin
-      close_valid_reg <= resync_load ? 3'b000 : {close_valid_reg[1:0], s_close_valid};
-      m_close_valid_reg <= close_valid_reg[2] && !resync_load;
-      pipe_parity_valid_reg <= |lane_pipe_error;
-      cell_parity_valid_reg <= |lane_cell_error;
+    read_threshold_reg <= cluster_threshold;
+    modify_threshold_reg <= read_threshold_reg;
+    write_threshold_reg <= modify_threshold_reg;
+  end
+
+  // Report a double error in an offset with the cluster's crossing, voted
+  // because the crossing picks the frame that is flagged
+  wire [NUM_SLOPES-1:0] lane_offset_error;
+  wire table_err_valid_reg;
+  wire [SEQ_W-1:0] table_err_seq_reg;
+
+  msf_tmr_reg #(
+      .WIDTH(1 + SEQ_W)
+  ) u_table_err (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({|lane_offset_error, read_seq_reg}),
+      .q({table_err_valid_reg, table_err_seq_reg}),
+      .mismatch(mismatch[8])
+  );
+
+  // Sum the lane events of each group
+  wire [NUM_SLOPES*CELL_COUNT_W-1:0] lane_cell_errors;
+  wire [NUM_SLOPES*2-1:0] lane_pipe_errors;
+  wire [NUM_SLOPES-1:0] lane_mismatch;
+  reg [NUM_GROUPS*GROUP_W-1:0] group_cell_next;
+  reg [NUM_GROUPS*GROUP_W-1:0] group_pipe_next;
+  reg [NUM_GROUPS*GROUP_W-1:0] group_table_next;
+  reg [NUM_GROUPS*GROUP_W-1:0] group_vote_next;
+  reg [NUM_GROUPS*GROUP_W-1:0] group_cell_reg;
+  reg [NUM_GROUPS*GROUP_W-1:0] group_pipe_reg;
+  reg [NUM_GROUPS*GROUP_W-1:0] group_table_reg;
+  reg [NUM_GROUPS*GROUP_W-1:0] group_vote_reg;
+  reg [OWN_VOTED-1:0] own_mismatch_reg;
+  integer group;
+  integer member;
+  integer lane_index;
+
+  always @* begin
+    group_cell_next  = {NUM_GROUPS * GROUP_W{1'b0}};
+    group_pipe_next  = {NUM_GROUPS * GROUP_W{1'b0}};
+    group_table_next = {NUM_GROUPS * GROUP_W{1'b0}};
+    group_vote_next  = {NUM_GROUPS * GROUP_W{1'b0}};
+    for (group = 0; group < NUM_GROUPS; group = group + 1) begin
+      for (member = 0; member < GROUP_LANES; member = member + 1) begin
+        lane_index = group * GROUP_LANES + member;
+        if (lane_index < NUM_SLOPES) begin
+          group_cell_next[group*GROUP_W+:GROUP_W] = group_cell_next[group*GROUP_W+:GROUP_W] +
+              {{(GROUP_W - CELL_COUNT_W) {1'b0}}, lane_cell_errors[lane_index*CELL_COUNT_W+:CELL_COUNT_W]};
+          group_pipe_next[group*GROUP_W+:GROUP_W] = group_pipe_next[group*GROUP_W+:GROUP_W] +
+              {{(GROUP_W - 2) {1'b0}}, lane_pipe_errors[lane_index*2+:2]};
+          group_table_next[group*GROUP_W+:GROUP_W] = group_table_next[group*GROUP_W+:GROUP_W] +
+              {{(GROUP_W - 1) {1'b0}}, lane_offset_error[lane_index]};
+          group_vote_next[group*GROUP_W+:GROUP_W] = group_vote_next[group*GROUP_W+:GROUP_W] +
+              {{(GROUP_W - 1) {1'b0}}, lane_mismatch[lane_index]};
+        end
+      end
     end
   end
 
   always @(posedge clk) begin
-    read_seq_reg <= s_clu_seq;
-    modify_seq_reg <= read_seq_reg;
-    write_seq_reg <= modify_seq_reg;
-    offer_seq_reg <= write_seq_reg;
-    read_threshold_reg <= cluster_threshold;
-    modify_threshold_reg <= read_threshold_reg;
-    write_threshold_reg <= modify_threshold_reg;
-    read_close_seq_reg <= s_close_seq;
-    modify_close_seq_reg <= read_close_seq_reg;
-    write_close_seq_reg <= modify_close_seq_reg;
-    m_close_seq_reg <= write_close_seq_reg;
+    if (rst) begin
+      group_cell_reg   <= {NUM_GROUPS * GROUP_W{1'b0}};
+      group_pipe_reg   <= {NUM_GROUPS * GROUP_W{1'b0}};
+      group_table_reg  <= {NUM_GROUPS * GROUP_W{1'b0}};
+      group_vote_reg   <= {NUM_GROUPS * GROUP_W{1'b0}};
+      own_mismatch_reg <= {OWN_VOTED{1'b0}};
+    end else begin
+      group_cell_reg   <= group_cell_next;
+      group_pipe_reg   <= group_pipe_next;
+      group_table_reg  <= group_table_next;
+      group_vote_reg   <= group_vote_next;
+      own_mismatch_reg <= mismatch;
+    end
   end
 
-  // Report a double error in an offset with the cluster's crossing
-  wire [NUM_SLOPES-1:0] lane_offset_error;
-  reg table_err_valid_reg;
-  reg [SEQ_W-1:0] table_err_seq_reg;
+  // Sum the groups
+  reg [STEP_W-1:0] cell_total_next;
+  reg [STEP_W-1:0] pipe_total_next;
+  reg [STEP_W-1:0] table_total_next;
+  reg [STEP_W-1:0] vote_total_next;
+  reg [STEP_W-1:0] cell_total_reg;
+  reg [STEP_W-1:0] pipe_total_reg;
+  reg [STEP_W-1:0] table_total_reg;
+  reg [STEP_W-1:0] vote_total_reg;
+  integer own;
+
+  always @* begin
+    cell_total_next  = {STEP_W{1'b0}};
+    pipe_total_next  = {STEP_W{1'b0}};
+    table_total_next = {STEP_W{1'b0}};
+    vote_total_next  = {STEP_W{1'b0}};
+    for (group = 0; group < NUM_GROUPS; group = group + 1) begin
+      cell_total_next = cell_total_next +
+          {{(STEP_W - GROUP_W) {1'b0}}, group_cell_reg[group*GROUP_W+:GROUP_W]};
+      pipe_total_next = pipe_total_next +
+          {{(STEP_W - GROUP_W) {1'b0}}, group_pipe_reg[group*GROUP_W+:GROUP_W]};
+      table_total_next = table_total_next +
+          {{(STEP_W - GROUP_W) {1'b0}}, group_table_reg[group*GROUP_W+:GROUP_W]};
+      vote_total_next = vote_total_next +
+          {{(STEP_W - GROUP_W) {1'b0}}, group_vote_reg[group*GROUP_W+:GROUP_W]};
+    end
+    for (own = 0; own < OWN_VOTED; own = own + 1) begin
+      vote_total_next = vote_total_next + {{(STEP_W - 1) {1'b0}}, own_mismatch_reg[own]};
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
-      table_err_valid_reg <= 1'b0;
-      table_err_seq_reg   <= {SEQ_W{1'b0}};
+      cell_total_reg  <= {STEP_W{1'b0}};
+      pipe_total_reg  <= {STEP_W{1'b0}};
+      table_total_reg <= {STEP_W{1'b0}};
+      vote_total_reg  <= {STEP_W{1'b0}};
     end else begin
-      table_err_valid_reg <= |lane_offset_error;
-      table_err_seq_reg   <= s_clu_seq;
+      cell_total_reg  <= cell_total_next;
+      pipe_total_reg  <= pipe_total_next;
+      table_total_reg <= table_total_next;
+      vote_total_reg  <= vote_total_next;
     end
   end
 
@@ -282,7 +400,8 @@ module msf_voter #(
           .CENT_W(CENT_W),
           .BIN_W(BIN_W),
           .OFFSET_W(OFFSET_W),
-          .OFFSET_CODE_W(OFFSET_CODE_W)
+          .OFFSET_CODE_W(OFFSET_CODE_W),
+          .CELL_COUNT_W(CELL_COUNT_W)
       ) u_lane (
           .clk(clk),
           .rst(rst),
@@ -304,9 +423,10 @@ module msf_voter #(
           .offer_bin(m_offer_bin[slope*BIN_W+:BIN_W]),
           .offer_mask(m_offer_mask[slope*NUM_LAYERS+:NUM_LAYERS]),
           .offer_count(m_offer_count[slope*COUNT_W+:COUNT_W]),
-          .cell_parity_error(lane_cell_error[slope]),
-          .pipe_parity_error(lane_pipe_error[slope]),
-          .offset_error(lane_offset_error[slope])
+          .cell_errors(lane_cell_errors[slope*CELL_COUNT_W+:CELL_COUNT_W]),
+          .pipe_errors(lane_pipe_errors[slope*2+:2]),
+          .offset_error(lane_offset_error[slope]),
+          .vote_mismatch(lane_mismatch[slope])
       );
     end
   endgenerate
@@ -315,10 +435,11 @@ module msf_voter #(
   assign m_offer_seq = offer_seq_reg;
   assign m_close_valid = m_close_valid_reg;
   assign m_close_seq = m_close_seq_reg;
-  assign pipe_parity_valid = pipe_parity_valid_reg;
-  assign cell_parity_valid = cell_parity_valid_reg;
+  assign pipe_parity_count = pipe_total_reg;
+  assign cell_parity_count = cell_total_reg;
   assign table_err_valid = table_err_valid_reg;
   assign table_err_seq = table_err_seq_reg;
-  assign vote_mismatch = vote_mismatch_reg;
+  assign table_err_count = table_total_reg;
+  assign vote_mismatch_count = vote_total_reg;
 
 endmodule

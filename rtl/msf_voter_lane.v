@@ -11,7 +11,8 @@ module msf_voter_lane #(
     parameter CENT_W = STRIP_W + 3,
     parameter BIN_W = $clog2(NUM_BINS),
     parameter OFFSET_W = CENT_W + 1,
-    parameter OFFSET_CODE_W = OFFSET_W + `MSF_ECC_OFFSET_W
+    parameter OFFSET_CODE_W = OFFSET_W + `MSF_ECC_OFFSET_W,
+    parameter CELL_COUNT_W = $clog2(`MSF_ACC_BANKS + 1)
 ) (
     input clk,
     input rst,
@@ -33,9 +34,10 @@ module msf_voter_lane #(
     output [BIN_W-1:0] offer_bin,
     output [NUM_LAYERS-1:0] offer_mask,
     output [`MSF_VOTE_COUNT_W-1:0] offer_count,
-    output cell_parity_error,
-    output pipe_parity_error,
-    output offset_error
+    output [CELL_COUNT_W-1:0] cell_errors,
+    output [1:0] pipe_errors,
+    output offset_error,
+    output vote_mismatch
 );
 
   localparam TAG_W = `MSF_TAG_W;
@@ -79,22 +81,25 @@ module msf_voter_lane #(
   // Read stage
   reg read_valid_reg;
   reg [KIND_W-1:0] read_kind_reg;
-  reg [BIN_W-1:0] read_addr_reg;
   reg [BANK_W-1:0] read_bank_reg;
-  reg read_parity_reg;
   reg [TAG_W-1:0] read_tag_reg;
+  reg [BIN_W-1:0] read_visit_reg;
+  reg read_parity_reg;
   reg [LAYER_W-1:0] read_layer_reg;
+  reg [CENT_W-1:0] read_centroid_reg;
+  reg [OFFSET_W-1:0] read_offset_reg;
+  reg read_offset_error_reg;
 
   // Modify stage
   reg modify_valid_reg;
   reg [KIND_W-1:0] modify_kind_reg;
   reg [BIN_W-1:0] modify_addr_reg;
   reg [BANK_W-1:0] modify_bank_reg;
-  reg modify_parity_reg;
   reg [TAG_W-1:0] modify_tag_reg;
-  reg [LAYER_W-1:0] modify_layer_reg;
   reg modify_forward_write_reg;
   reg modify_forward_hold_reg;
+  reg modify_parity_reg;
+  reg [LAYER_W-1:0] modify_layer_reg;
 
   // Write stage
   reg write_valid_reg;
@@ -105,14 +110,14 @@ module msf_voter_lane #(
   reg [WORD_W-1:0] write_data_reg;
   reg [NUM_LAYERS-1:0] write_mask_reg;
   reg [COUNT_W-1:0] write_count_reg;
-  reg write_cell_error_reg;
+  reg [CELL_COUNT_W-1:0] write_cell_errors_reg;
 
   // The RAM returns old data for a word read in the cycle it is written, so the
   // last word written is held for the operation two behind.
   reg [WORD_W-1:0] hold_data_reg;
 
   // Offer
-  reg offer_valid_reg;
+  wire offer_valid_reg;
   reg [BIN_W-1:0] offer_bin_reg;
   reg [NUM_LAYERS-1:0] offer_mask_reg;
   reg [COUNT_W-1:0] offer_count_reg;
@@ -139,55 +144,69 @@ module msf_voter_lane #(
       .double_err(offset_double)
   );
 
-  assign offset_error = op_vote && offset_double;
-
-  // Compute the intercept bin
-  wire signed [DIFF_W-1:0] centroid_wide = {{(DIFF_W - CENT_W) {1'b0}}, op_centroid};
-  wire signed [DIFF_W-1:0] offset_wide = {{(DIFF_W - OFFSET_W) {offset[OFFSET_W-1]}}, offset};
-  wire signed [DIFF_W-1:0] diff = centroid_wide - offset_wide;
-  wire in_range = !diff[DIFF_W-1] && (diff[DIFF_W-2:0] < BIN_SPAN);
-  wire [BIN_W-1:0] bin = diff[BIN_SHIFT+:BIN_W];
-
-  // Issue the operation
-  wire read_valid_next = op_init || op_sweep || (op_vote && in_range);
+  // Issue the operation. The corrected offset is registered here and the
+  // subtract runs in the read stage, so the decode and the subtract never
+  // share a cycle.
+  wire read_valid_next = op_init || op_sweep || op_vote;
   wire [KIND_W-1:0] read_kind_next = op_init ? KIND_INIT : (op_sweep ? KIND_SWEEP : KIND_VOTE);
-  wire [BIN_W-1:0] read_addr_next = op_vote ? bin : op_visit_addr;
-  wire read_parity_next = ^{read_valid_next, read_kind_next, read_addr_next, op_acc_bank};
+  wire read_parity_next = ^{read_valid_next, read_kind_next, op_acc_bank, op_tag, op_visit_addr};
 
   always @(posedge clk) begin
     if (rst) begin
-      read_valid_reg  <= 1'b0;
-      read_kind_reg   <= KIND_VOTE;
-      read_addr_reg   <= {BIN_W{1'b0}};
-      read_bank_reg   <= {BANK_W{1'b0}};
+      read_valid_reg <= 1'b0;
+      read_kind_reg <= KIND_VOTE;
+      read_bank_reg <= {BANK_W{1'b0}};
+      read_tag_reg <= {TAG_W{1'b0}};
+      read_visit_reg <= {BIN_W{1'b0}};
       read_parity_reg <= 1'b0;
+      read_offset_error_reg <= 1'b0;
     end else begin
-      read_valid_reg  <= read_valid_next;
-      read_kind_reg   <= read_kind_next;
-      read_addr_reg   <= read_addr_next;
-      read_bank_reg   <= op_acc_bank;
+      read_valid_reg <= read_valid_next;
+      read_kind_reg <= read_kind_next;
+      read_bank_reg <= op_acc_bank;
+      read_tag_reg <= op_tag;
+      read_visit_reg <= op_visit_addr;
       read_parity_reg <= read_parity_next;
+      read_offset_error_reg <= op_vote && offset_double;
     end
   end
 
   always @(posedge clk) begin
-    read_tag_reg   <= op_tag;
     read_layer_reg <= op_layer;
+    read_centroid_reg <= op_centroid;
+    read_offset_reg <= offset;
   end
+
+  // Compute the intercept bin
+  wire signed [DIFF_W-1:0] centroid_wide = {{(DIFF_W - CENT_W) {1'b0}}, read_centroid_reg};
+  wire signed [DIFF_W-1:0] offset_wide = {
+    {(DIFF_W - OFFSET_W) {read_offset_reg[OFFSET_W-1]}}, read_offset_reg
+  };
+  wire signed [DIFF_W-1:0] diff = centroid_wide - offset_wide;
+  wire in_range = !diff[DIFF_W-1] && (diff[DIFF_W-2:0] < BIN_SPAN);
+  wire [BIN_W-1:0] bin = diff[BIN_SHIFT+:BIN_W];
+
+  // Check the read-stage fields and address the word
+  wire read_is_vote = (read_kind_reg == KIND_VOTE);
+  wire read_parity_fail = ^{read_valid_reg, read_kind_reg, read_bank_reg, read_tag_reg,
+                            read_visit_reg, read_parity_reg};
+  wire [BIN_W-1:0] read_addr = read_is_vote ? bin : read_visit_reg;
+  wire read_live = read_valid_reg && (in_range || !read_is_vote);
 
   // Check the write-stage fields
   wire write_parity_fail = ^{write_valid_reg, write_kind_reg, write_addr_reg, write_bank_reg,
                              write_parity_reg};
   wire write_enable = write_valid_reg && !write_parity_fail;
 
-  // Drop the votes in flight on a resync, and keep each parity bit equal to
-  // its fields. Sweeps go on, because they only clear cells of closed crossings.
-  wire read_drop = flush && read_valid_reg && (read_kind_reg == KIND_VOTE);
-  wire modify_drop = flush && modify_valid_reg && (modify_kind_reg == KIND_VOTE);
+  // Drop the votes in flight on a resync. Sweeps go on, because they only
+  // clear cells of closed crossings.
+  wire modify_valid_next = read_live && !read_parity_fail && !(flush && read_is_vote);
 
   // Match the word against the two operations ahead
-  wire forward_write_next = modify_valid_reg && (modify_addr_reg == read_addr_reg);
-  wire forward_hold_next = write_enable && (write_addr_reg == read_addr_reg);
+  wire forward_write_next = modify_valid_reg && (modify_addr_reg == read_addr);
+  wire forward_hold_next = write_enable && (write_addr_reg == read_addr);
+  wire modify_parity_next = ^{modify_valid_next, read_kind_reg, read_addr, read_bank_reg,
+                              read_tag_reg, forward_write_next, forward_hold_next};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -195,24 +214,30 @@ module msf_voter_lane #(
       modify_kind_reg <= KIND_VOTE;
       modify_addr_reg <= {BIN_W{1'b0}};
       modify_bank_reg <= {BANK_W{1'b0}};
-      modify_parity_reg <= 1'b0;
+      modify_tag_reg <= {TAG_W{1'b0}};
       modify_forward_write_reg <= 1'b0;
       modify_forward_hold_reg <= 1'b0;
+      modify_parity_reg <= 1'b0;
     end else begin
-      modify_valid_reg <= read_valid_reg && !read_drop;
+      modify_valid_reg <= modify_valid_next;
       modify_kind_reg <= read_kind_reg;
-      modify_addr_reg <= read_addr_reg;
+      modify_addr_reg <= read_addr;
       modify_bank_reg <= read_bank_reg;
-      modify_parity_reg <= read_parity_reg ^ read_drop;
+      modify_tag_reg <= read_tag_reg;
       modify_forward_write_reg <= forward_write_next;
       modify_forward_hold_reg <= forward_hold_next;
+      modify_parity_reg <= modify_parity_next;
     end
   end
 
   always @(posedge clk) begin
-    modify_tag_reg   <= read_tag_reg;
     modify_layer_reg <= read_layer_reg;
   end
+
+  // Check the modify-stage fields
+  wire modify_parity_fail = ^{modify_valid_reg, modify_kind_reg, modify_addr_reg,
+                              modify_bank_reg, modify_tag_reg, modify_forward_write_reg,
+                              modify_forward_hold_reg, modify_parity_reg};
 
   // Take the newest copy of the word. A suppressed write is not forwarded, so the
   // operation behind it sees the word the RAM still holds.
@@ -244,7 +269,7 @@ module msf_voter_lane #(
 
   // Rebuild the word, clearing bad cells and cells of crossings that are not open
   reg [WORD_W-1:0] write_data_next;
-  reg sweep_cell_error;
+  reg [CELL_COUNT_W-1:0] sweep_cell_errors;
   reg [CELL_W-1:0] bank_cell;
   reg bank_cell_good;
   reg bank_cell_open;
@@ -252,7 +277,7 @@ module msf_voter_lane #(
 
   always @* begin
     write_data_next = {WORD_W{1'b0}};
-    sweep_cell_error = 1'b0;
+    sweep_cell_errors = {CELL_COUNT_W{1'b0}};
     bank_cell = {CELL_W{1'b0}};
     bank_cell_good = 1'b0;
     bank_cell_open = 1'b0;
@@ -261,9 +286,7 @@ module msf_voter_lane #(
       bank_cell_good = ~^bank_cell;
       bank_cell_open = (bank_cell[TAG_LSB+:TAG_W] == open_tag_first[bank*TAG_W+:TAG_W]) ||
           (bank_cell[TAG_LSB+:TAG_W] == open_tag_second[bank*TAG_W+:TAG_W]);
-      if (!bank_cell_good) begin
-        sweep_cell_error = 1'b1;
-      end
+      sweep_cell_errors = sweep_cell_errors + {{(CELL_COUNT_W - 1) {1'b0}}, !bank_cell_good};
       case (modify_kind_reg)
         KIND_VOTE: begin
           if (bank[BANK_W-1:0] == modify_bank_reg) begin
@@ -284,10 +307,16 @@ module msf_voter_lane #(
     end
   end
 
-  // Report cells read with bad parity
-  wire cell_error_next = modify_valid_reg &&
-      (((modify_kind_reg == KIND_VOTE) && !vote_cell_good) ||
-       ((modify_kind_reg == KIND_SWEEP) && sweep_cell_error));
+  // Count the bad cells that this write removes. A vote keeps the bad cells of
+  // other banks, and the sweep that clears them counts them.
+  wire [CELL_COUNT_W-1:0] cell_errors_next =
+      (modify_kind_reg == KIND_VOTE) ? {{(CELL_COUNT_W - 1) {1'b0}}, !vote_cell_good} :
+      ((modify_kind_reg == KIND_SWEEP) ? sweep_cell_errors : {CELL_COUNT_W{1'b0}});
+
+  // Drop the operation on a failed check or a resync, and regenerate the parity
+  wire write_valid_next = modify_valid_reg && !modify_parity_fail &&
+      !(flush && (modify_kind_reg == KIND_VOTE));
+  wire write_parity_next = ^{write_valid_next, modify_kind_reg, modify_addr_reg, modify_bank_reg};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -296,14 +325,14 @@ module msf_voter_lane #(
       write_addr_reg <= {BIN_W{1'b0}};
       write_bank_reg <= {BANK_W{1'b0}};
       write_parity_reg <= 1'b0;
-      write_cell_error_reg <= 1'b0;
+      write_cell_errors_reg <= {CELL_COUNT_W{1'b0}};
     end else begin
-      write_valid_reg <= modify_valid_reg && !modify_drop;
+      write_valid_reg <= write_valid_next;
       write_kind_reg <= modify_kind_reg;
       write_addr_reg <= modify_addr_reg;
       write_bank_reg <= modify_bank_reg;
-      write_parity_reg <= modify_parity_reg ^ modify_drop;
-      write_cell_error_reg <= cell_error_next;
+      write_parity_reg <= write_parity_next;
+      write_cell_errors_reg <= cell_errors_next;
     end
   end
 
@@ -324,8 +353,8 @@ module msf_voter_lane #(
       .wr_en(write_enable),
       .wr_addr(write_addr_reg),
       .wr_data(write_data_reg),
-      .rd_en(read_valid_reg),
-      .rd_addr(read_addr_reg),
+      .rd_en(read_live),
+      .rd_addr(read_addr),
       .rd_data(ram_rd_data)
   );
 
@@ -334,13 +363,17 @@ module msf_voter_lane #(
   wire offer_valid_next = write_enable && (write_kind_reg == KIND_VOTE) &&
       ({{(THRESHOLD_W + 1 - POP_W) {1'b0}}, write_layers} >= {1'b0, write_threshold});
 
-  always @(posedge clk) begin
-    if (rst) begin
-      offer_valid_reg <= 1'b0;
-    end else begin
-      offer_valid_reg <= offer_valid_next && !flush;
-    end
-  end
+  // Vote the offer valid bit, because it writes a collector slot
+  msf_tmr_reg #(
+      .WIDTH(1)
+  ) u_offer_valid (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(offer_valid_next && !flush),
+      .q(offer_valid_reg),
+      .mismatch(vote_mismatch)
+  );
 
   always @(posedge clk) begin
     offer_bin_reg   <= write_addr_reg;
@@ -348,11 +381,15 @@ module msf_voter_lane #(
     offer_count_reg <= write_count_reg;
   end
 
+  // Report every failed check and every bad cell removed
+  assign pipe_errors = {1'b0, read_parity_fail} + {1'b0, modify_parity_fail} +
+      {1'b0, write_parity_fail};
+  assign cell_errors = write_enable ? write_cell_errors_reg : {CELL_COUNT_W{1'b0}};
+  assign offset_error = read_offset_error_reg;
+
   assign offer_valid = offer_valid_reg;
   assign offer_bin = offer_bin_reg;
   assign offer_mask = offer_mask_reg;
   assign offer_count = offer_count_reg;
-  assign cell_parity_error = write_cell_error_reg;
-  assign pipe_parity_error = write_parity_fail;
 
 endmodule
