@@ -25,6 +25,7 @@ module msf_merge_checker #(
     input [ NUM_PORTS*8-1:0] pend_seq,
     input [   NUM_PORTS-1:0] eligible,
     input [   NUM_PORTS-1:0] stale_marker,
+    input [   NUM_PORTS-1:0] parity_bad,
     input                    grant_found
 );
 
@@ -131,6 +132,10 @@ module msf_merge_checker #(
   assert property (@(posedge clk) disable iff (rst) (|eligible) |-> grant_found)
   else $error("merge: eligible cluster not granted");
 
+  // DR-21: every head that fails its parity check leaves in the cycle it is found
+  assert property (@(posedge clk) disable iff (rst) (parity_bad & ~head_pop) == '0)
+  else $error("merge: head with bad parity kept %b", parity_bad);
+
 endmodule
 
 bind msf_merge msf_merge_checker #(
@@ -158,5 +163,6 @@ bind msf_merge msf_merge_checker #(
     .pend_seq          (pend_seq_reg),
     .eligible          (eligible),
     .stale_marker      (stale_marker),
+    .parity_bad        (parity_bad),
     .grant_found       (grant_found)
 );

@@ -34,6 +34,9 @@ module tb_merge #(
   localparam MARKER_BIT = CENT_W + 10;
   localparam PARITY_BIT = CENT_W + 11;
 
+  // Voted output register of the merge
+  localparam OUTPUT_W = 4 + 3 * 8 + 1 + LAYER_W + CENT_W + `MSF_CNT_INC_W;
+
   // Entry outcomes
   localparam int QUEUED = 0;
   localparam int ISSUED = 1;
@@ -78,8 +81,8 @@ module tb_merge #(
   wire queue_drop_valid;
   wire [7:0] queue_drop_seq;
   wire forced_close_valid;
-  wire parity_drop_valid;
-  wire vote_mismatch;
+  wire [`MSF_CNT_INC_W-1:0] parity_drop_count;
+  wire [`MSF_CNT_INC_W-1:0] vote_mismatch_count;
 
   always #5 clk = ~clk;
 
@@ -110,8 +113,8 @@ module tb_merge #(
       .queue_drop_valid  (queue_drop_valid),
       .queue_drop_seq    (queue_drop_seq),
       .forced_close_valid(forced_close_valid),
-      .parity_drop_valid (parity_drop_valid),
-      .vote_mismatch     (vote_mismatch)
+      .parity_drop_count  (parity_drop_count),
+      .vote_mismatch_count(vote_mismatch_count)
   );
 
   // Port queues and planned writes
@@ -136,6 +139,7 @@ module tb_merge #(
   bit must_force[int];
   bit may_force[int];
   int parity_drops;
+  int parity_most;
   int issued_total;
   int first_live_now;
   int resync_at;
@@ -353,14 +357,17 @@ module tb_merge #(
       end
     end
 
-    // Parity drop
-    if (parity_drop_valid) begin
-      if (popped_corrupt.size() == 0) fail("parity drop without a corrupt entry");
-      else begin
-        popped_corrupt[0].status = PARITY_DROPPED;
-        void'(popped_corrupt.pop_front());
-        parity_drops++;
-      end
+    // Parity drops, every corrupt entry popped last cycle counted
+    if ($isunknown(parity_drop_count)) fail("parity drop count unknown");
+    else if (int'(parity_drop_count) != popped_corrupt.size()) begin
+      fail($sformatf("%0d parity drops counted, %0d corrupt entries popped", parity_drop_count,
+                     popped_corrupt.size()));
+    end
+    if (int'(parity_drop_count) > parity_most) parity_most = int'(parity_drop_count);
+    while (popped_corrupt.size() > 0 && parity_drop_count != 0) begin
+      popped_corrupt[0].status = PARITY_DROPPED;
+      void'(popped_corrupt.pop_front());
+      parity_drops++;
     end
 
     foreach (popped_clusters[i]) begin
@@ -389,7 +396,10 @@ module tb_merge #(
     end
     if (!in_reset && (cycle - 1 == resync_at)) apply_resync();
     if (!in_reset) check_outputs();
-    if (!in_reset && vote_mismatch === 1'b1) mismatch_total++;
+    if (!in_reset) begin
+      if ($isunknown(vote_mismatch_count)) fail("vote mismatch count unknown");
+      else mismatch_total += int'(vote_mismatch_count);
+    end
     popped_prev.delete();
 
     // Remove the entries popped last cycle, and every entry after a resync
@@ -442,6 +452,7 @@ module tb_merge #(
     must_force.delete();
     may_force.delete();
     parity_drops = 0;
+    parity_most = 0;
     issued_total = 0;
     first_live_now = FIRST_LIVE;
     resync_at = -100;
@@ -620,8 +631,26 @@ module tb_merge #(
           end
           planned[XING_CYCLES*k+WINDOW_CLOSE].push_back(e);
         end
+      end else if (xing == k + 12) begin
+        plan_markers(xing);
       end else begin
         plan_light(xing, 0, 62, 2, 2);
+      end
+
+      // Clusters of k + 12 on every port, each with another field flipped, so
+      // that they reach the port heads together
+      if (xing == k + 12) begin
+        for (int port = 0; port < P; port++) begin
+          e = make_cluster(port, xing);
+          case (port % 4)
+            0: e.bits[SEQ_LSB] = ~e.bits[SEQ_LSB];
+            1: e.bits[BANK_BIT] = ~e.bits[BANK_BIT];
+            2: e.bits[MARKER_BIT] = ~e.bits[MARKER_BIT];
+            default: e.bits[PARITY_BIT] = ~e.bits[PARITY_BIT];
+          endcase
+          e.corrupt = 1'b1;
+          plan_cluster(XING_CYCLES * xing + 5, e);
+        end
       end
 
       // Cluster of k + 3 turned into a marker
@@ -647,7 +676,11 @@ module tb_merge #(
       fail($sformatf("parity: close of %0d in cycle %0d of it", k, close_cycle[k] - XING_CYCLES * k
            ));
     end
-    check_case("parity", 1'b0, 3);
+    if (parity_most < 2) begin
+      fail($sformatf("parity: at most %0d corrupt entries popped in one cycle", parity_most));
+    end
+    $display("parity: up to %0d corrupt entries popped in one cycle", parity_most);
+    check_case("parity", 1'b0, 3 + P);
   endtask
 
   // Plan one cycle of random traffic and stall pulses, then run it
@@ -814,8 +847,16 @@ module tb_merge #(
           !dut.u_pend.u_copy_c.value_reg[bit_index%(9*P)];
       6: dut.u_robin.u_copy_a.value_reg[bit_index%2] = !dut.u_robin.u_copy_a.value_reg[bit_index%2];
       7: dut.u_robin.u_copy_b.value_reg[bit_index%2] = !dut.u_robin.u_copy_b.value_reg[bit_index%2];
+      8: dut.u_robin.u_copy_c.value_reg[bit_index%2] = !dut.u_robin.u_copy_c.value_reg[bit_index%2];
+      9:
+      dut.u_output.u_copy_a.value_reg[bit_index%OUTPUT_W] =
+          !dut.u_output.u_copy_a.value_reg[bit_index%OUTPUT_W];
+      10:
+      dut.u_output.u_copy_b.value_reg[bit_index%OUTPUT_W] =
+          !dut.u_output.u_copy_b.value_reg[bit_index%OUTPUT_W];
       default:
-      dut.u_robin.u_copy_c.value_reg[bit_index%2] = !dut.u_robin.u_copy_c.value_reg[bit_index%2];
+      dut.u_output.u_copy_c.value_reg[bit_index%OUTPUT_W] =
+          !dut.u_output.u_copy_c.value_reg[bit_index%OUTPUT_W];
     endcase
   endtask
 
@@ -826,7 +867,7 @@ module tb_merge #(
     reset_dut();
     run_to(FIRST_LIVE);
     for (int round = 0; round < 3; round++) begin
-      for (int voted = 0; voted < 3; voted++) begin
+      for (int voted = 0; voted < 4; voted++) begin
         for (int copy = 0; copy < 3; copy++) begin
           int gap = $urandom_range(5, 30);
           for (int t = 0; t < gap; t++) traffic_cycle(100);
@@ -835,12 +876,18 @@ module tb_merge #(
         end
       end
     end
+
+    // Two registers corrected in one cycle count two
+    for (int t = 0; t < 20; t++) traffic_cycle(100);
+    flip_voted(1, 0, $urandom_range(0, 63));
+    flip_voted(3, 1, $urandom_range(0, 63));
+    flips += 2;
     for (int t = 0; t < XING_CYCLES * 20; t++) traffic_cycle(80);
     drain(4);
     if (mismatch_total != flips) begin
-      fail($sformatf("voted: %0d mismatch cycles for %0d upsets", mismatch_total, flips));
+      fail($sformatf("voted: %0d corrections counted for %0d upsets", mismatch_total, flips));
     end
-    $display("voted: %0d upsets, %0d mismatch cycles", flips, mismatch_total);
+    $display("voted: %0d upsets, %0d corrections counted", flips, mismatch_total);
     check_case("voted", 1'b1, 0);
   endtask
 

@@ -47,6 +47,7 @@ module tb_voter
   localparam OUT_LATENCY = 4;
   localparam WRITE_LATENCY = 3;
   localparam RING = 16;
+  localparam VOTED_TARGETS = 10;
   localparam MAX_ERRORS = 20;
   localparam CYCLE_LIMIT = 200000;
 
@@ -85,11 +86,12 @@ module tb_voter
   wire [NS*COUNT_W-1:0] m_offer_count;
   wire m_close_valid;
   wire [7:0] m_close_seq;
-  wire pipe_parity_valid;
-  wire cell_parity_valid;
-  wire vote_mismatch;
+  wire [`MSF_CNT_STEP_W-1:0] pipe_parity_count;
+  wire [`MSF_CNT_STEP_W-1:0] cell_parity_count;
+  wire [`MSF_CNT_STEP_W-1:0] vote_mismatch_count;
   wire table_err_valid;
   wire [`MSF_SEQ_W-1:0] table_err_seq;
+  wire [`MSF_CNT_STEP_W-1:0] table_err_count;
 
   always #5 clk = ~clk;
 
@@ -122,11 +124,12 @@ module tb_voter
       .m_offer_count(m_offer_count),
       .m_close_valid(m_close_valid),
       .m_close_seq(m_close_seq),
-      .pipe_parity_valid(pipe_parity_valid),
-      .cell_parity_valid(cell_parity_valid),
+      .pipe_parity_count(pipe_parity_count),
+      .cell_parity_count(cell_parity_count),
       .table_err_valid(table_err_valid),
       .table_err_seq(table_err_seq),
-      .vote_mismatch(vote_mismatch)
+      .table_err_count(table_err_count),
+      .vote_mismatch_count(vote_mismatch_count)
   );
 
   // Configuration
@@ -150,7 +153,7 @@ module tb_voter
   int ent_acc_bank[RING];
   bit ent_close_valid[RING];
   int ent_close_seq[RING];
-  bit ent_inject[RING];
+  logic [NS-1:0] ent_inject[RING];
   bit ent_flush[RING];
   bit ent_in_range[RING][NS];
   int ent_bin[RING][NS];
@@ -183,6 +186,7 @@ module tb_voter
   int close_pct = 20;
   bit scan_request = 1'b0;
   logic [NS-1:0] scan_bad;
+  logic [NS-1:0] flip_write_valid = '0;
 
   // Resync and voted-target upsets
   bit resync_request = 1'b0;
@@ -202,8 +206,13 @@ module tb_voter
   int last_vote_addr2[NS];
   int last_vote_bank2[NS];
   int last_lane_sweep_cycle;
-  int parity_budget = 0;
+  int cell_expect = 0;
+  int cell_seen = 0;
   int pipe_expect = 0;
+  int pipe_seen = 0;
+  int table_expect = 0;
+  int table_seen = 0;
+  int table_flag_seq = -1;
   int errors = 0;
   int cluster_total = 0;
   int offer_total = 0;
@@ -357,7 +366,7 @@ module tb_voter
   task automatic model_reset();
     for (int slot = 0; slot < RING; slot++) begin
       ent_kind[slot] = ENTRY_RESET;
-      ent_inject[slot] = 1'b0;
+      ent_inject[slot] = '0;
       ent_flush[slot] = 1'b0;
       ent_close_valid[slot] = 1'b0;
       ct_hist[slot] = FIRST_LIVE - 1;
@@ -374,8 +383,12 @@ module tb_voter
     live_armed = 1'b0;
     stall_last = 1'b0;
     resync_cycle = -1;
-    parity_budget = 0;
+    cell_expect = 0;
+    cell_seen = 0;
     pipe_expect = 0;
+    pipe_seen = 0;
+    table_expect = 0;
+    table_seen = 0;
   endtask
 
   // Check the outputs of the cluster four cycles back
@@ -394,7 +407,7 @@ module tb_voter
     end
     for (int lane = 0; lane < lane_total; lane++) begin
       expect_offer = (ent_kind[slot] == ENTRY_CLUSTER) && ent_in_range[slot][lane] &&
-          ent_offer[slot][lane] && !(ent_inject[slot] && (lane == 0)) && !ent_flush[slot];
+          ent_offer[slot][lane] && !ent_inject[slot][lane] && !ent_flush[slot];
       if (m_offer_valid[lane] !== expect_offer) begin
         fail($sformatf("lane %0d offer %b, expected %b", lane, m_offer_valid[lane], expect_offer));
       end else if (expect_offer) begin
@@ -438,22 +451,54 @@ module tb_voter
       close_total++;
     end
 
-    // Parity reports
-    if (pipe_parity_valid !== (ent_kind[slot] == ENTRY_CLUSTER && ent_inject[slot])) begin
-      fail($sformatf("pipe parity report %b", pipe_parity_valid));
-    end else if (pipe_parity_valid) begin
-      cov_pipe_parity++;
+    // Parity and table error counts, never ahead of the upsets deposited
+    if ($isunknown({pipe_parity_count, cell_parity_count, table_err_count})) begin
+      fail("parity or table error count unknown");
+    end else begin
+      pipe_seen += int'(pipe_parity_count);
+      cell_seen += int'(cell_parity_count);
+      table_seen += int'(table_err_count);
+      if (pipe_parity_count != 0) cov_pipe_parity++;
+      if (cell_parity_count != 0) cov_cell_parity++;
     end
-    if (cell_parity_valid === 1'b1) begin
-      if (parity_budget == 0) begin
-        fail("cell parity report without a corrupted cell");
-      end else begin
-        parity_budget--;
-        cov_cell_parity++;
+    if (pipe_seen > pipe_expect) begin
+      fail($sformatf("%0d pipeline parity drops counted, %0d upsets deposited", pipe_seen,
+                     pipe_expect));
+      pipe_expect = pipe_seen;
+    end
+    if (cell_seen > cell_expect) begin
+      fail($sformatf("%0d cell parity errors counted, %0d cells corrupted", cell_seen, cell_expect));
+      cell_expect = cell_seen;
+    end
+    if (table_seen > table_expect) begin
+      fail($sformatf("%0d offset double errors counted, %0d expected", table_seen, table_expect));
+      table_expect = table_seen;
+    end
+    if (table_err_valid === 1'b1) begin
+      if (int'(table_err_seq) != table_flag_seq) begin
+        fail($sformatf("table error of %0d, expected %0d", table_err_seq, table_flag_seq));
       end
-    end else if (cell_parity_valid !== 1'b0) begin
-      fail("cell parity report unknown");
+      table_flag_seq = -1;
     end
+  endtask
+
+  // Compare the counts once the pipeline has drained
+  task automatic check_counts(string label);
+    if (pipe_seen != pipe_expect) begin
+      fail($sformatf("%s: %0d pipeline parity drops counted, %0d expected", label, pipe_seen,
+                     pipe_expect));
+    end
+    if (cell_seen != cell_expect) begin
+      fail($sformatf("%s: %0d cell parity errors counted, %0d expected", label, cell_seen,
+                     cell_expect));
+    end
+    if (table_seen != table_expect) begin
+      fail($sformatf("%s: %0d offset double errors counted, %0d expected", label, table_seen,
+                     table_expect));
+    end
+    pipe_expect = pipe_seen;
+    cell_expect = cell_seen;
+    table_expect = table_seen;
   endtask
 
   // Note a vote write for the forwarding and sweep coverage
@@ -526,7 +571,7 @@ module tb_voter
       ENTRY_CLUSTER: begin
         bank = ent_acc_bank[slot];
         for (int lane = 0; lane < lane_total; lane++) begin
-          expect_write = ent_in_range[slot][lane] && !(ent_inject[slot] && (lane == 0));
+          expect_write = ent_in_range[slot][lane] && !ent_inject[slot][lane];
           if (tap_wr_en[lane] !== expect_write) begin
             fail($sformatf("lane %0d write %b, expected %b", lane, tap_wr_en[lane], expect_write));
             continue;
@@ -658,7 +703,7 @@ module tb_voter
     logic [L-1:0] mask;
     int count;
     slot = cyc & (RING - 1);
-    ent_inject[slot] = 1'b0;
+    ent_inject[slot] = '0;
     ent_flush[slot] = 1'b0;
     ent_close_valid[slot] = s_close_valid;
     ent_close_seq[slot] = int'(s_close_seq);
@@ -757,7 +802,7 @@ module tb_voter
     ct_hist[slot] = closed_through;
   endtask
 
-  // Undo a vote whose write was suppressed
+  // Undo the votes whose writes were suppressed
   task automatic drop_injected();
     int slot;
     int later;
@@ -766,25 +811,34 @@ module tb_voter
     int count;
     logic [VOTE_W-1:0] vote;
     slot = (cyc - WRITE_LATENCY) & (RING - 1);
-    if ((ent_kind[slot] == ENTRY_CLUSTER) && ent_inject[slot] && ent_in_range[slot][0]) begin
-      bin  = ent_bin[slot][0];
+    if ((ent_kind[slot] != ENTRY_CLUSTER) || (ent_inject[slot] == '0)) begin
+      return;
+    end
+    for (int lane = 0; lane < lane_total; lane++) begin
+      if (!ent_inject[slot][lane] || !ent_in_range[slot][lane]) begin
+        continue;
+      end
+      bin  = ent_bin[slot][lane];
       seq  = ent_seq[slot];
-      vote = ent_before[slot][0];
+      vote = ent_before[slot][lane];
 
       // Replay the votes on the same cell that followed the lost one
       for (int distance = 1; distance < WRITE_LATENCY; distance++) begin
         later = (slot + distance) & (RING - 1);
-        if ((ent_kind[later] == ENTRY_CLUSTER) && ent_in_range[later][0] &&
-            (ent_bin[later][0] == bin) && (ent_seq[later] == seq)) begin
-          ent_before[later][0] = vote;
+        if ((ent_kind[later] == ENTRY_CLUSTER) && ent_in_range[later][lane] &&
+            (ent_bin[later][lane] == bin) && (ent_seq[later] == seq)) begin
+          ent_before[later][lane] = vote;
+          if (ent_inject[later][lane]) begin
+            continue;
+          end
           count = int'(vote[L+:COUNT_W]);
           count = (count == MAX_COUNT) ? MAX_COUNT : count + 1;
           vote = {COUNT_W'(count), vote[L-1:0] | (L'(1) << ent_layer[later])};
-          ent_cell[later][0] = make_cell(seq, vote);
-          ent_offer[later][0] = popcount(vote[L-1:0]) >= ent_threshold[later];
+          ent_cell[later][lane] = make_cell(seq, vote);
+          ent_offer[later][lane] = popcount(vote[L-1:0]) >= ent_threshold[later];
         end
       end
-      ref_cell[0][bin][seq] = vote;
+      ref_cell[lane][bin][seq] = vote;
     end
   endtask
 
@@ -822,10 +876,10 @@ module tb_voter
       if (resync_load) begin
         apply_resync();
       end
-      if (vote_mismatch === 1'b1) begin
-        mismatch_total++;
-      end else if (vote_mismatch !== 1'b0) begin
-        fail("vote mismatch unknown");
+      if ($isunknown(vote_mismatch_count)) begin
+        fail("vote mismatch count unknown");
+      end else begin
+        mismatch_total += int'(vote_mismatch_count);
       end
       if (vote_stall) begin
         cov_stall++;
@@ -874,6 +928,11 @@ module tb_voter
     endfunction
 
     assign scan_bad[lane] = scan_request && lane_differs();
+
+    // Raise or clear the write-stage valid bit of this lane on request
+    always @(posedge flip_write_valid[lane]) begin
+      dut.gen_lane[lane].u_lane.write_valid_reg = !dut.gen_lane[lane].u_lane.write_valid_reg;
+    end
   end
 
   // Drive one cycle: a cluster if asked and legal, and the close that is due
@@ -1021,6 +1080,7 @@ module tb_voter
         end
       end
     end
+    check_counts(label);
     $display("voter: %s scan done at cycle %0d", label, cyc);
   endtask
 
@@ -1200,11 +1260,11 @@ module tb_voter
     dut.gen_lane[0].u_lane.u_ram.mem[word] = data;
     mirror[0][word] = data;
     ref_cell[0][word][seq] = '0;
-    parity_budget++;
+    cell_expect++;
     send(crossing, 0, centroid);
     hold_close = 1'b0;
     idle(8);
-    if (parity_budget != 0) begin
+    if (cell_seen != cell_expect) begin
       fail("flipped cell parity not reported");
     end
     full_scan("cell parity");
@@ -1237,10 +1297,186 @@ module tb_voter
     send(crossing, 0, centroid);
     idle(2);
     dut.gen_lane[0].u_lane.write_addr_reg[0] = !dut.gen_lane[0].u_lane.write_addr_reg[0];
-    ent_inject[issue&(RING-1)] = 1'b1;
+    ent_inject[issue&(RING-1)][0] = 1'b1;
+    pipe_expect++;
     hold_close = 1'b0;
     idle(8);
     full_scan("pipe parity");
+  endtask
+
+  // Directed: upsets in the read and modify stages, two stages of one lane and
+  // several lanes in one cycle, and a write enable raised in a lane that does
+  // not vote
+  task automatic test_pipe_stages();
+    int crossing;
+    int centroid;
+    int bank;
+    int idle_lane;
+    int first;
+    int second;
+    bit usable;
+    $display("voter: read and modify stage upsets");
+    idle(120);
+    hold_close = 1'b1;
+    crossing   = closed_now() + 1;
+    wait_open(crossing);
+    crossing = closed_now() + 1;
+    bank = bank_tab[crossing&255];
+
+    // Find a centroid that votes in lanes 0 to 3 on layers 0 to 3 and misses a later lane
+    centroid = -1;
+    idle_lane = -1;
+    for (int tries = 0; tries < 4000 && idle_lane < 0; tries++) begin
+      centroid = random_centroid();
+      usable = 1'b1;
+      for (int lane = 0; lane < 4; lane++) begin
+        for (int layer = 0; layer < 4; layer++) begin
+          if (lane_bin(bank, layer % L, centroid, lane) < 0) usable = 1'b0;
+        end
+      end
+      for (int lane = 4; lane < lane_total && usable && idle_lane < 0; lane++) begin
+        if (lane_bin(bank, 0, centroid, lane) < 0) idle_lane = lane;
+      end
+    end
+    if (idle_lane < 0) begin
+      fail("no centroid votes in lanes 0 to 3 and misses another lane");
+      hold_close = 1'b0;
+      return;
+    end
+
+    // Read-stage tag of lane 1
+    send(crossing, 0, centroid);
+    first = cyc;
+    @(posedge clk);
+    #1;
+    dut.gen_lane[1].u_lane.read_tag_reg[0] = !dut.gen_lane[1].u_lane.read_tag_reg[0];
+    ent_inject[first&(RING-1)][1] = 1'b1;
+    pipe_expect++;
+    idle(4);
+
+    // Modify-stage forwarding select of lane 2
+    send(crossing, 1, centroid);
+    first = cyc;
+    @(posedge clk);
+    @(posedge clk);
+    #1;
+    dut.gen_lane[2].u_lane.modify_forward_hold_reg =
+        !dut.gen_lane[2].u_lane.modify_forward_hold_reg;
+    ent_inject[first&(RING-1)][2] = 1'b1;
+    pipe_expect++;
+    idle(4);
+
+    // Two votes on one word: both stages of lane 3 and the read stage of lane 0 at once
+    send(crossing, 2 % L, centroid);
+    first = cyc;
+    send(crossing, 3 % L, centroid);
+    second = cyc;
+    @(posedge clk);
+    #1;
+    dut.gen_lane[3].u_lane.modify_tag_reg[1] = !dut.gen_lane[3].u_lane.modify_tag_reg[1];
+    dut.gen_lane[3].u_lane.read_bank_reg[0] = !dut.gen_lane[3].u_lane.read_bank_reg[0];
+    dut.gen_lane[0].u_lane.read_visit_reg[0] = !dut.gen_lane[0].u_lane.read_visit_reg[0];
+    ent_inject[first&(RING-1)][3] = 1'b1;
+    ent_inject[second&(RING-1)][3] = 1'b1;
+    ent_inject[second&(RING-1)][0] = 1'b1;
+    pipe_expect += 3;
+    idle(4);
+
+    // Write enable raised in a lane whose vote is out of range
+    send(crossing, 0, centroid);
+    @(posedge clk);
+    @(posedge clk);
+    @(posedge clk);
+    #1;
+    flip_write_valid[idle_lane] = 1'b1;
+    #1;
+    flip_write_valid[idle_lane] = 1'b0;
+    pipe_expect++;
+    hold_close = 1'b0;
+    idle(8);
+    full_scan("pipeline stages");
+  endtask
+
+  // Directed: bad cells in several banks and lanes of one word, all cleared and
+  // counted by one sweep
+  task automatic test_cell_sweep();
+    int word;
+    int flips;
+    int cell_before;
+    logic [WORD_W-1:0] data;
+    $display("voter: bad cells in several banks and lanes");
+    cell_before = cell_seen;
+    idle(20);
+    word  = (last_sweep_addr + NI / 2) % NI;
+    flips = 0;
+    for (int lane = 0; lane < 4; lane++) begin
+      case (lane)
+        0: data = dut.gen_lane[0].u_lane.u_ram.mem[word];
+        1: data = dut.gen_lane[1].u_lane.u_ram.mem[word];
+        2: data = dut.gen_lane[2].u_lane.u_ram.mem[word];
+        default: data = dut.gen_lane[3].u_lane.u_ram.mem[word];
+      endcase
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (((lane == 0) || (bank == lane)) && (word_cell(data, bank) == '0)) begin
+          data[bank*CELL_W+CELL_W-1] = 1'b1;
+          flips++;
+        end
+      end
+      case (lane)
+        0: dut.gen_lane[0].u_lane.u_ram.mem[word] = data;
+        1: dut.gen_lane[1].u_lane.u_ram.mem[word] = data;
+        2: dut.gen_lane[2].u_lane.u_ram.mem[word] = data;
+        default: dut.gen_lane[3].u_lane.u_ram.mem[word] = data;
+      endcase
+      mirror[lane][word] = data;
+    end
+    if (flips < 2) begin
+      fail($sformatf("only %0d empty cells found in word %0d", flips, word));
+    end
+    cell_expect += flips;
+    idle(4 * NI + 40);
+    if (cell_seen != cell_expect) begin
+      fail($sformatf("%0d bad cells counted, %0d deposited", cell_seen, cell_expect));
+    end
+    $display("voter: %0d bad cells in word %0d, %0d counted", flips, word, cell_seen - cell_before);
+    full_scan("cell sweep");
+  endtask
+
+  // Directed: double errors in the offsets that one cluster reads in three lanes
+  task automatic test_table_errors();
+    int crossing;
+    int bank;
+    int layer;
+    int lanes;
+    int item;
+    $display("voter: offset double errors in three lanes");
+    hold_close = 1'b1;
+    crossing   = closed_now() + 1;
+    wait_open(crossing);
+    crossing = closed_now() + 1;
+    bank = bank_tab[crossing&255];
+    layer = L - 1;
+    lanes = 3;
+
+    // Flip two check bits, which leaves the data as stored
+    for (int lane = 0; lane < lanes; lane++) begin
+      item = (bank * L + layer) * NS + lane;
+      offsets[item*OFFSET_CODE_W+OFFSET_W+:2] = ~offsets[item*OFFSET_CODE_W+OFFSET_W+:2];
+    end
+    table_expect += lanes;
+    table_flag_seq = crossing & 255;
+    send(crossing, layer, random_centroid());
+    idle(6);
+    for (int lane = 0; lane < lanes; lane++) begin
+      item = (bank * L + layer) * NS + lane;
+      offsets[item*OFFSET_CODE_W+:OFFSET_CODE_W] = OFFSET_CODE_W'(
+          encode(MaxDataW'(OFFSET_W'(offset_tab[bank][layer][lane])), OFFSET_W, OffsetCheckW));
+    end
+    hold_close = 1'b0;
+    if (table_flag_seq != -1) begin
+      fail("offset double error not flagged");
+    end
+    full_scan("table errors");
   endtask
 
   // Directed: a cell untouched for 128 crossings, then voted again
@@ -1349,9 +1585,54 @@ module tb_voter
       13:
       dut.u_closed_through.u_copy_b.value_reg[bit_index%8] =
           !dut.u_closed_through.u_copy_b.value_reg[bit_index%8];
-      default:
+      14:
       dut.u_closed_through.u_copy_c.value_reg[bit_index%8] =
           !dut.u_closed_through.u_copy_c.value_reg[bit_index%8];
+      15:
+      dut.u_open_tags.u_copy_a.value_reg[bit_index%64] =
+          !dut.u_open_tags.u_copy_a.value_reg[bit_index%64];
+      16:
+      dut.u_open_tags.u_copy_b.value_reg[bit_index%64] =
+          !dut.u_open_tags.u_copy_b.value_reg[bit_index%64];
+      17:
+      dut.u_open_tags.u_copy_c.value_reg[bit_index%64] =
+          !dut.u_open_tags.u_copy_c.value_reg[bit_index%64];
+      18:
+      dut.u_seq_pipe.u_copy_a.value_reg[bit_index%32] =
+          !dut.u_seq_pipe.u_copy_a.value_reg[bit_index%32];
+      19:
+      dut.u_seq_pipe.u_copy_b.value_reg[bit_index%32] =
+          !dut.u_seq_pipe.u_copy_b.value_reg[bit_index%32];
+      20:
+      dut.u_seq_pipe.u_copy_c.value_reg[bit_index%32] =
+          !dut.u_seq_pipe.u_copy_c.value_reg[bit_index%32];
+      21:
+      dut.u_close_pipe.u_copy_a.value_reg[bit_index%36] =
+          !dut.u_close_pipe.u_copy_a.value_reg[bit_index%36];
+      22:
+      dut.u_close_pipe.u_copy_b.value_reg[bit_index%36] =
+          !dut.u_close_pipe.u_copy_b.value_reg[bit_index%36];
+      23:
+      dut.u_close_pipe.u_copy_c.value_reg[bit_index%36] =
+          !dut.u_close_pipe.u_copy_c.value_reg[bit_index%36];
+      24:
+      dut.u_table_err.u_copy_a.value_reg[bit_index%9] =
+          !dut.u_table_err.u_copy_a.value_reg[bit_index%9];
+      25:
+      dut.u_table_err.u_copy_b.value_reg[bit_index%9] =
+          !dut.u_table_err.u_copy_b.value_reg[bit_index%9];
+      26:
+      dut.u_table_err.u_copy_c.value_reg[bit_index%9] =
+          !dut.u_table_err.u_copy_c.value_reg[bit_index%9];
+      27:
+      dut.gen_lane[NS-1].u_lane.u_offer_valid.u_copy_a.value_reg[0] =
+          !dut.gen_lane[NS-1].u_lane.u_offer_valid.u_copy_a.value_reg[0];
+      28:
+      dut.gen_lane[NS-1].u_lane.u_offer_valid.u_copy_b.value_reg[0] =
+          !dut.gen_lane[NS-1].u_lane.u_offer_valid.u_copy_b.value_reg[0];
+      default:
+      dut.gen_lane[0].u_lane.u_offer_valid.u_copy_c.value_reg[0] =
+          !dut.gen_lane[0].u_lane.u_offer_valid.u_copy_c.value_reg[0];
     endcase
   endtask
 
@@ -1363,21 +1644,30 @@ module tb_voter
     $display("voter: upsets in voted registers");
     flips = 0;
     start_count = mismatch_total;
-    for (int voted = 0; voted < 5; voted++) begin
+    for (int voted = 0; voted < VOTED_TARGETS; voted++) begin
       for (int copy = 0; copy < 3; copy++) begin
         random_traffic(rnd_range(3, 40), 80, -1, 0);
         step(1'b0, 0, 0, 0, sent);
         #1;
-        flip_voted(voted, copy, rnd_range(0, 7));
+        flip_voted(voted, copy, rnd_range(0, 63));
         flips++;
       end
     end
+
+    // Three registers corrected in one cycle count three
+    random_traffic(20, 80, -1, 0);
+    step(1'b0, 0, 0, 0, sent);
+    #1;
+    flip_voted(6, 0, rnd_range(0, 63));
+    flip_voted(8, 1, rnd_range(0, 63));
+    flip_voted(9, 2, 0);
+    flips += 3;
     random_traffic(200, 80, -1, 0);
     full_scan("voted upsets");
     if (mismatch_total - start_count != flips) begin
-      fail($sformatf("%0d mismatch cycles for %0d upsets", mismatch_total - start_count, flips));
+      fail($sformatf("%0d corrections counted for %0d upsets", mismatch_total - start_count, flips));
     end
-    $display("voter: %0d upsets, %0d mismatch cycles", flips, mismatch_total - start_count);
+    $display("voter: %0d upsets, %0d corrections counted", flips, mismatch_total - start_count);
   endtask
 
   // Run everything
@@ -1425,6 +1715,9 @@ module tb_voter
     test_vote_sweep();
     test_cell_parity();
     test_pipe_parity();
+    test_pipe_stages();
+    test_cell_sweep();
+    test_table_errors();
 
     $display("voter: random traffic at one cluster per cycle");
     set_thresholds(rnd_range(1, L), rnd_range(0, L));
@@ -1441,8 +1734,9 @@ module tb_voter
     test_alias();
     test_resync();
     test_voted();
-    if (mismatch_total != 15) begin
-      fail($sformatf("%0d mismatch cycles in the run, 15 upsets injected", mismatch_total));
+    if (mismatch_total != 3 * VOTED_TARGETS + 3) begin
+      fail($sformatf("%0d corrections counted in the run, %0d upsets injected", mismatch_total,
+                     3 * VOTED_TARGETS + 3));
     end
 
     $display("voter: reset in mid-traffic");
