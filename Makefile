@@ -120,7 +120,6 @@ mutants:
 # Equivalence proofs of the planted faults marked equivalent
 mutants-prove:
 	$(PYTHON) scripts/mutants.py prove M22
-	$(PYTHON) scripts/mutants.py prove M23
 
 clean:
 	rm -rf $(BUILD)

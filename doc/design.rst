@@ -425,8 +425,9 @@ have not yet reached their pending marker are served first, because their
 clusters hold back the oldest close. In phase 8 of crossing k + 9 the merge force-closes k unless it
 has closed, so the forced close is in its output register in cycle 90. It keeps the closed-through number, starting at ``first_live -
 1``. An entry of a closed crossing at a port head is popped at once and a
-cluster so popped is reported as a queue drop. An entry that fails its parity
-check is popped and reported. ``vote_stall`` high in cycle t leaves the output
+cluster so popped is reported as a queue drop. Every head entry that fails
+its parity check is popped in the cycle it is found, and
+``parity_drop_count`` gives their number. ``vote_stall`` high in cycle t leaves the output
 register of cycle t + 1 without a cluster. All outputs are registers.
 
 With ``resync_load`` high in phase 8 of R - 1 the merge takes ``seq`` (R - 1)
@@ -435,11 +436,29 @@ register empty in phase 0 of R. Whatever it pops in that cycle is discarded
 unreported, so neither a queue drop nor a forced close of a discarded crossing
 is counted.
 
-The voted registers are ``u_closed_through`` (8 bits, reset to 63),
-``u_pend`` (P x 9 bits, the pending-marker valid bits and crossings) and
-``u_robin`` (2 x ``PORT_W`` bits, the cluster and drop round-robin pointers).
-The output register is not voted or checked. An upset in its crossing or bank
-field moves one cluster into another crossing.
+Every register of the merge is voted. The output register is voted as a
+whole, because its cluster, close and drop each carry a valid bit and a
+crossing that would otherwise move an operation into another crossing. Widths
+are for the large build, with the small build in parentheses, and fields are
+listed from the most significant end.
+
+=====================================  ========  ==============================================
+Instance (under ``msf_top``)           Width     Fields
+=====================================  ========  ==============================================
+``u_merge.u_closed_through``           8         closed-through number, reset to 63
+``u_merge.u_pend``                     36 (18)   pending-marker valid bits (P), then the
+                                                 crossing of each port (P x 8)
+``u_merge.u_robin``                    4 (2)     cluster and drop round-robin pointers
+``u_merge.u_output``                   47 (45)   cluster valid, crossing, bank, layer
+                                                 (``LAYER_W``), centroid (``CENT_W``), close
+                                                 valid, close crossing, queue drop valid,
+                                                 queue drop crossing, forced close, parity
+                                                 drop count (3)
+=====================================  ========  ==============================================
+
+The entry parity of the queue head is checked here and belongs to the port
+queue (``g_port[p].u_intake_port.u_queue.mem``, bits ``[CENT_W+11:CENT_W+1]`` of an
+entry).
 
 =======================  ===  ==============  ==========================================
 Signal                   Dir  W               Meaning
@@ -463,9 +482,10 @@ Signal                   Dir  W               Meaning
 ``queue_drop_valid``     out  1
 ``queue_drop_seq``       out  8
 ``forced_close_valid``   out  1
-``parity_drop_valid``    out  1
+``parity_drop_count``    out  3               entries dropped on a parity error
 ``resync_load``          in   1               phase 8 of R - 1
-``vote_mismatch``        out  1               register, to ``VOTES_MERGE``
+``vote_mismatch_count``  out  3               register, voted registers corrected, to
+                                              ``VOTES_MERGE``
 =======================  ===  ==============  ==========================================
 
 msf_voter
@@ -479,9 +499,28 @@ its own ``msf_ram_1r1w`` (NI words of eight cells, one per accumulator bank
 with the tag ``seq[6:3]`` and even parity over the cell. A cell reads as
 empty when its tag differs from the crossing's or its parity fails (counted
 as a cell parity error). The pipeline forwards the written word to a following
-operation on the same word at distances one and two. The address, bank and
-write-enable fields carry parity through the pipeline, and a write whose
-check fails is suppressed and reported.
+operation on the same word at distances one and two.
+
+Each lane has four stages, and an offer leaves four cycles after the merge
+output register that carried its cluster.
+
+=========  ======================================================================
+Stage      Work
+=========  ======================================================================
+Select     takes the merge output, selects the offset codeword of the cluster's
+           bank and layer and corrects it
+Read       subtracts the offset from the centroid, forms the bin and the range
+           check and reads the RAM word, or the visit address for a sweep
+Modify     takes the newest copy of the word and updates the voted cell or
+           clears the cells of a sweep
+Write      writes the word and compares the layers of the voted cell with the
+           threshold
+=========  ======================================================================
+
+The offset is registered between its decode and the subtract, so the SECDED
+correction and the 14-bit subtract never share a cycle. The read address is a
+wire of the read stage, and the modify stage takes its address from the same
+wire, so the RAM read and the write that follows always name one word.
 
 A sweep clears, in every cell of a visited word, the cells of crossings that
 are not open (the open crossings are those after the voter's closed-through
@@ -499,17 +538,66 @@ in that cycle and the votes in its read and modify stages, and it takes ``seq``
 (R - 1) as its closed-through number. The write stage completes but offers
 nothing, and the close pipeline is emptied, so no offer or close leaves from
 phase 0 of R until the first cluster of R. Sweeps in flight complete, and the
-later sweeps clear the cells of the discarded crossings. A dropped vote clears
-its valid bit and inverts its parity bit in the same cycle, so the pipeline
-check still holds.
+later sweeps clear the cells of the discarded crossings.
 
-The voted registers are ``u_visit_addr`` (``BIN_W`` bits, the sweep and
-initialization address), ``u_tick`` (2), ``u_credit`` (7), ``u_vote_stall``
-(1) and ``u_closed_through`` (8, reset to 63). The open-tag registers are
-recomputed from the voted closed-through number in every cycle. In each lane
-the valid, kind, address and bank fields of the read, modify and write stages
-are covered by one parity bit, and the cell tag and parity cover the stored
-words.
+The control registers, the crossing and close pipelines beside the lanes, the
+open tags, the table-error report and each lane's offer valid bit are voted.
+Widths are for the large build, with the small build in parentheses.
+
+=============================================  ========  ==========================================
+Instance (under ``msf_top``)                   Width     Fields, from the most significant end
+=============================================  ========  ==========================================
+``u_voter.u_visit_addr``                       7 (6)     sweep and initialization address
+``u_voter.u_tick``                             2         credit tick
+``u_voter.u_credit``                           7         sweep credit
+``u_voter.u_vote_stall``                       1         ``vote_stall``
+``u_voter.u_closed_through``                   8         closed-through number, reset to 63
+``u_voter.u_open_tags``                        64        second open tag of banks 7 to 0, then the
+                                                         first open tag of banks 7 to 0
+``u_voter.u_seq_pipe``                         32        crossing of the read, modify, write and
+                                                         offer stages
+``u_voter.u_close_pipe``                       36        close valid of the write, modify and read
+                                                         stages, ``m_close_valid``, close crossing
+                                                         of the read, modify and write stages,
+                                                         ``m_close_seq``
+``u_voter.u_table_err``                        9         ``table_err_valid``, ``table_err_seq``
+``u_voter.gen_lane[s].u_lane.u_offer_valid``   1         offer valid of lane s
+=============================================  ========  ==========================================
+
+In each lane every pipeline stage has one parity bit over its crossing, bank,
+address and write-enable fields, which is checked in that stage. An operation
+that fails a check is dropped there and counted in ``PIPE_PARITY_DROPS``, and
+the parity of the next stage is generated again from the fields that remain,
+so a dropped operation is counted once. The check is made whether or not the
+stage holds an operation, so an upset that raises a valid bit is dropped and
+counted like any other. The lane counts are summed over groups of eight lanes
+in one register and over the groups in the next. The registers below are under
+``u_voter.gen_lane[s].u_lane``.
+
+======================  ==============================================================
+Stage parity register   Fields it covers
+======================  ==============================================================
+``read_parity_reg``     ``read_valid_reg``, ``read_kind_reg``, ``read_bank_reg``,
+                        ``read_tag_reg``, ``read_visit_reg``
+``modify_parity_reg``   ``modify_valid_reg``, ``modify_kind_reg``, ``modify_addr_reg``,
+                        ``modify_bank_reg``, ``modify_tag_reg``,
+                        ``modify_forward_write_reg``, ``modify_forward_hold_reg``
+``write_parity_reg``    ``write_valid_reg``, ``write_kind_reg``, ``write_addr_reg``,
+                        ``write_bank_reg``
+======================  ==============================================================
+
+The read address and the RAM write enable are wires. The read address is fed
+by ``read_visit_reg`` for a sweep or initialization and by
+``read_centroid_reg`` and ``read_offset_reg`` for a vote, and the write
+enable by ``write_valid_reg``. The centroid, offset and layer of a vote are not
+checked. They only choose the word and the layer bit of the vote's own cell,
+and the modify and write stages take the address the RAM read used, so an
+upset there moves one vote within its own crossing. The cells in
+``gen_lane[s].u_lane.u_ram.mem`` are covered by their tag and parity, and a
+write carries the word data (``write_data_reg``, ``hold_data_reg``) unchecked,
+because the cell parity covers it. A resync drops a vote in the read or
+modify stage by clearing the valid bit of the next stage, whose parity is
+generated with it.
 
 A vote that leaves its cell with at least ``threshold`` distinct layers is
 offered. All offers of one cycle belong to the cluster of that cycle, so they
@@ -534,14 +622,20 @@ Signal                   Dir  W               Meaning
 ``m_offer_count``        out  NS x 3
 ``m_close_valid``        out  1
 ``m_close_seq``          out  8
-``pipe_parity_valid``    out  1               write suppressed
-``cell_parity_valid``    out  1               cell read with bad parity
+``pipe_parity_count``    out  10              register, operations dropped on a failed
+                                              stage check, two cycles after the check
+``cell_parity_count``    out  10              register, bad cells removed by the writes
+                                              of the cycle two cycles before
 ``table_err_valid``      out  1               register: a selected offset of the
-                                              cluster had a double error
+                                              cluster had a double error, two cycles
+                                              after the cluster
 ``table_err_seq``        out  8               crossing of that cluster
+``table_err_count``      out  10              register, lanes whose offset had a double
+                                              error, to ``ECC_UNCORRECTABLE``
 ``resync_load``          in   1               phase 8 of R - 1
 ``seq``                  in   8               timer
-``vote_mismatch``        out  1               register, to ``VOTES_VOTER``
+``vote_mismatch_count``  out  10              register, voted registers corrected, to
+                                              ``VOTES_VOTER``
 =======================  ===  ==============  ==========================================
 
 msf_hitbuf
@@ -556,7 +650,17 @@ A resync needs no action here. The last cluster of a discarded crossing is
 written from the merge output of phase 8 of R - 1, and the bank of every
 crossing from R on is cleared in its own phase 0, which comes later. The fill
 counts are not voted, because each belongs to one crossing and is cleared at
-its start, so an upset there corrupts only that crossing.
+its start, so an upset there corrupts only that crossing. The overflow report
+is voted, because its crossing chooses the frame that is flagged.
+
+===========================  =====  ==========================================
+Instance (under ``msf_top``)  Width  Fields, from the most significant end
+===========================  =====  ==========================================
+``u_hitbuf.u_overflow``      9      ``ovf_valid``, ``ovf_seq``
+===========================  =====  ==========================================
+
+The fill counts (``u_hitbuf.g_layer[l].fill_reg``) and the centroids
+(``u_hitbuf.g_layer[l].g_slot[j].centroid_mem``) are not checked.
 
 =======================  ===  ======================  ==================================
 Signal                   Dir  W                       Meaning
@@ -569,6 +673,7 @@ Signal                   Dir  W                       Meaning
 ``rd_centroid``          out  L x HB_SLOTS x CENT_W
 ``ovf_valid``            out  1
 ``ovf_seq``              out  8
+``vote_mismatch``        out  1                       register, added into ``VOTES_VOTER``
 =======================  ===  ======================  ==================================
 
 msf_collector
@@ -743,7 +848,14 @@ msf_counters
 ~~~~~~~~~~~~
 
 Thirty-two saturating 16-bit counters, index as in ``rtl/msf_defs.vh``. Input
-``inc`` gives each counter a 3-bit increment per cycle. The flat output
+``inc`` gives each counter an increment of ``MSF_CNT_STEP_W`` (10) bits per
+cycle, enough for a bad cell in every bank of every lane of the large build
+(512). Units report events as counts, and ``msf_top`` widens them. Each
+counter is its own voted register (``u_counters.gen_counter[i].u_count``, 16
+bits), and ``vote_mismatch_count`` (10 bits, registered) gives the number
+corrected in a cycle, to ``VOTES_COUNTERS``. ``msf_top`` sums the unit counts
+of the ``VOTES_`` counters into a register that increments
+``VOTE_MISMATCHES`` one cycle later. The flat output
 ``counters`` (index i at ``[16*i +: 16]``) also appears as the wire
 ``counters`` in ``msf_top``, which tests read directly until the register bus
 is reachable from the pins.
@@ -1036,7 +1148,7 @@ Instance (under ``msf_top``)                  Width     Fields
                                                         mask, write mask
 ``u_config.u_coef.u_scrub``                   29 (17)   scrub pointer, read valid, read word,
                                                         write-back valid, write-back word
-``u_counters.u_count``                        512       the 32 counters
+``u_counters.gen_counter[i].u_count``         16        counter i
 ============================================  ========  ==================================================
 
 The codewords held between a table read and its write (the scrub words and

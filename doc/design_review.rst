@@ -10,6 +10,8 @@ exists yet.
 DR-1 to DR-12 came from the first review of the plan. DR-13 to DR-18 came from
 a second reading of the plan against the requirements, and were settled in the
 interface specification and the design before the units were written.
+DR-19 to DR-22 were found in the merge and the voter after they were written,
+and were fixed there.
 
 .. list-table::
    :header-rows: 1
@@ -177,3 +179,49 @@ interface specification and the design before the units were written.
      - Hits carry the 3-bit count of crossing resets and the history matches
        BCID and count together, which is unique over eight crossings.
      - ``bcr_move``, in both builds.
+   * - DR-19
+     - An upset in the crossing or bank field of the merge's output register
+       moves a cluster of k into k + 4, whose cells and hit-buffer slots it
+       then corrupts.
+     - serious
+     - The output register of the merge (cluster, close, queue drop and their
+       crossings) is voted as a whole.
+     - Merge unit test (upsets in each copy of the output register under
+       traffic, outputs unchanged and each correction counted).
+   * - DR-20
+     - In a voter lane the cell tag and the forwarding selects were not
+       checked. An upset in the modify stage's forwarding select makes a vote
+       on word W start from the word last written to W', so the write copies
+       the cells of eight crossings of W' into W. An upset in the crossing
+       carried beside the lanes, an open tag, an offer valid bit or the
+       overflow report moves or clears the data of another crossing.
+     - serious
+     - Every stage of a lane has its own parity over its crossing, bank,
+       address, tag, forwarding and write-enable fields, checked in that
+       stage, with the operation dropped and counted. The crossing and close
+       pipelines, the open tags, the offer valid bits and the table-error and
+       hit-buffer overflow reports are voted.
+     - Voter unit test (read-stage tag, modify-stage forwarding select, two
+       stages of one lane and a second lane in one cycle, a write enable raised
+       in a lane without a vote, and upsets in every new voted register).
+   * - DR-21
+     - Two lanes fail their parity check in the same cycle, or two port heads
+       fail theirs, and the counter adds one, so the counters no longer match
+       the upsets injected.
+     - minor
+     - Units report counts, and each counter adds up to 1,023 a cycle. The
+       merge drops every failing head in the cycle it is found.
+     - Voter unit test (three stage checks failing in one cycle, bad cells in
+       several banks and lanes removed by one sweep, offset double errors in
+       three lanes for one cluster) and merge unit test (a corrupt entry on
+       every port at once).
+   * - DR-22
+     - The voter lane corrects the selected offset codeword and subtracts it
+       from the centroid in one cycle, which exceeds the 2.78 ns period on
+       ASAP7.
+     - serious
+     - The corrected offset is registered, and the subtract moves into the
+       read stage, whose address is a wire. The voter latency stays at four
+       cycles and votes never lose a cycle.
+     - Voter unit test (offers and writes at the fixed latency). Timing has not
+       been measured, because ``make synth`` has not run on this RTL.

@@ -476,7 +476,9 @@ Register               Address  Bytes  Reset   Content
 Counters
 ~~~~~~~~
 
-Counters are 16 bits, saturate at 0xFFFF and are cleared by reset only.
+Counters are 16 bits, saturate at 0xFFFF and are cleared by reset only. A
+counter adds every event of a cycle, up to 1,023 in one cycle, so events that
+meet in one cycle are all counted.
 
 =======  ===========================  ==========================================
 Address  Counter                      Counts
@@ -489,8 +491,9 @@ Address  Counter                      Counts
 0x8108   ``FORCED_CLOSES``            crossings closed at the vote deadline
 0x810A   ``CANDIDATE_OVERFLOWS``      crossings with more than K survivors
 0x810C   ``QUEUE_PARITY_DROPS``       queue entries dropped on a parity error
-0x810E   ``PIPE_PARITY_DROPS``        accumulator writes suppressed on a parity error
-0x8110   ``CELL_PARITY_ERRORS``       accumulator cells read with bad parity
+0x810E   ``PIPE_PARITY_DROPS``        failed parity checks of the accumulator
+                                      pipeline
+0x8110   ``CELL_PARITY_ERRORS``       accumulator cells with bad parity removed
 0x8112   ``VOTE_MISMATCHES``          voted registers corrected
 0x8114   ``ECC_CORRECTED``            table words corrected
 0x8116   ``ECC_UNCORRECTABLE``        table words with double errors
@@ -519,17 +522,39 @@ Address  Counter                      Counts
                                       timeout
 =======  ===========================  ==========================================
 
-``VOTE_MISMATCHES`` counts cycles in which any voted register was corrected,
-and each ``VOTES_`` counter counts the cycles in which a voted register of its
-unit was corrected. A single upset in a voted register is corrected in the
+``VOTES_MERGE``, ``VOTES_VOTER`` (which includes the hit buffer) and
+``VOTES_COUNTERS`` count every voted register of their unit that was corrected,
+so two registers corrected in one cycle count two. The other ``VOTES_``
+counters count the cycles in which a voted register of their unit was
+corrected. ``VOTE_MISMATCHES`` adds the increments of all ``VOTES_`` counters,
+one cycle after them. A single upset in a voted register is corrected in the
 cycle after it and counts once in ``VOTE_MISMATCHES`` and once in its unit's
 counter.
+
+The parity counters count as follows.
+
+* ``QUEUE_PARITY_DROPS`` counts every port whose head entry fails its parity
+  check. All such entries are dropped in the cycle they reach the head.
+* ``PIPE_PARITY_DROPS`` counts every failed check of every stage of every
+  voter lane. Each of the read, modify and write stages checks its crossing,
+  bank, address and write-enable fields in every cycle, and an operation that
+  fails is dropped there and not checked again. An upset in a checked field
+  therefore counts exactly once, whether or not its stage held an operation.
+  A dropped vote is lost to its own crossing only.
+* ``CELL_PARITY_ERRORS`` counts a cell with bad parity when the RAM write that
+  removes it is made. A vote counts its own cell if it is bad and leaves the
+  bad cells of other banks to the sweep, which counts every bad cell of the
+  word it clears. A write that is itself dropped counts nothing, and the cell
+  is counted when a later write removes it. A single upset in a cell therefore
+  counts once, at the latest one sweep pass (768 cycles) after it.
 
 ``ECC_CORRECTED`` counts table words with a single-bit error that the scrub
 wrote back corrected. Datapath reads correct a single-bit error without
 counting it, and a register write or bank copy that rewrites a word replaces
-it without counting. ``ECC_UNCORRECTABLE`` counts cycles in which the scrub or
-a datapath read found a word with a double-bit error. A datapath read that
+it without counting. ``ECC_UNCORRECTABLE`` counts the reads that found a word
+with a double-bit error: each scrub read, each port's mask read, each voter
+lane's offset read and each fitter candidate whose offsets or coefficient set
+had one. A datapath read that
 finds one also sets the TABLE flag of the crossing it reads for. The scrub
 leaves such a word as it is. A register read of a table word returns the
 corrected value and counts nothing. A byte write to a strip mask word or an

@@ -42,7 +42,7 @@ The test command is `.ci/run`. It runs these targets:
 | `make lint` | Verilator `-Wall` and slang on both builds, and a C syntax check of `sw/msf_regs.h` |
 | `make test` | model self-test, unit tests, top-level tests of both builds |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
-| `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (25 rows, 2 proved equivalent, 1 waived) |
+| `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (23 rows, 1 proved equivalent, 1 waived) |
 
 Longer runs are `make loss` and `make efficiency`. `make synth` synthesizes
 the large build on ASAP7 through the OpenROAD flow (`FLOW_HOME` must point at
@@ -122,9 +122,10 @@ reports them without failing. Nothing here fails CI.
     also forbade the scrub's own write-back of the previous word in the same
     cycle. The assertion was corrected, and the run has not been repeated
     since.
-  - `dr5_upsets`: the voter's parity-checked pipeline fields have no
-    backdoor names in `doc/design.rst`, so they are not injected, and the
-    queue-entry parity drops did not match the entries hit.
+  - `dr5_upsets`: the queue-entry parity drops did not match the entries
+    hit, and the test does not yet inject the voter's checked pipeline
+    fields, whose backdoor names are now listed in `doc/design.rst`. The run
+    has not been repeated since the merge drops every failing head at once.
   - `loss` in the small build: the front-end model, sending each port in
     deadline order, still missed the window with 1 strip in 4,000 crossings,
     which the block counts as late. Two ports carry four layers at Poisson
@@ -155,13 +156,11 @@ reports them without failing. Nothing here fails CI.
 - Synthesis (`make synth`) ran on the RTL before voting, SECDED and the
   command, I2C and watchdog units were added. It has not been repeated, so
   the flop count, the three-flops-per-voted-bit check and timing of the new
-  logic are not measured. The voter lane now decodes the selected offset
-  codeword in the same cycle as its subtract, and the fast-command decoder
-  has no input register, both untimed.
-- The merge's output register (cluster crossing and bank) is neither voted
-  nor parity-checked, so an upset there can move one cluster into another
-  crossing. The intake's close-marker crossing fields before the entry
-  parity are also unprotected.
+  logic are not measured. The fast-command decoder has no input register,
+  and the voter lane's split of the offset decode and the subtract into two
+  stages is not timed either.
+- The intake's close-marker crossing fields before the entry parity are
+  unprotected.
 - Five planted-fault rows (M03, M06, M11, M12, M13) left the table because
   voting rewrote their lines. No replacement rows have been drawn, and the
   new command, watchdog and I2C units have none. Planted-fault runs build
@@ -174,8 +173,13 @@ reports them without failing. Nothing here fails CI.
   limit, and the loss run fails on any such cycle.
 - In the merge a close marker at a port head costs that port one pop cycle, so
   a single busy port loses about one cluster cycle per crossing.
-- `CELL_PARITY_ERRORS` and `PIPE_PARITY_DROPS` count at most one event per
-  cycle although several lanes can fail in the same cycle.
+- The voter's per-group and total count registers, which carry
+  `PIPE_PARITY_DROPS`, `CELL_PARITY_ERRORS` and the voter's share of
+  `ECC_UNCORRECTABLE` and `VOTES_VOTER` to the counters, are not voted. An
+  upset there changes one count and nothing else.
+- `VOTES_MERGE`, `VOTES_VOTER` and `VOTES_COUNTERS` count every register
+  corrected, while the other `VOTES_` counters still count cycles, so two
+  upsets in one other unit in the same cycle count once.
 - A cluster dropped after its crossing's frame has left (possible only under
   sustained overload) is counted but flags no frame.
 - Coverage and formal targets are not yet part of the flow, and `make pnr` has
