@@ -1032,7 +1032,10 @@ after it happened. ``syn/keep_units.tcl`` keeps ``msf_tmr_copy`` in hierarchy
 because the three copies share clock, reset and next value and would otherwise
 be merged into one flop. Each unit ORs the ``mismatch`` outputs of its voted
 registers into a registered ``vote_mismatch`` output, which ``msf_top``
-routes to the unit's ``VOTES_`` counter.
+routes to the unit's ``VOTES_`` counter. The merge, the voter and the counters
+give the number of their voted registers corrected in the cycle instead
+(``vote_mismatch_count``), and the hit buffer's ``vote_mismatch`` is added to
+the voter's count.
 
 =================  ===  =====  ============================================
 Signal             Dir  W      Meaning

@@ -633,6 +633,14 @@ module tb_merge #(
         end
       end else if (xing == k + 12) begin
         plan_markers(xing);
+      end else if (xing > k + 5 && xing < k + 12) begin
+        // Keep the queues empty when the corrupt entries of k + 12 are written
+        if (XING_CYCLES * (k + 12 - xing) - 10 >= 0) begin
+          plan_light(xing, 0, (XING_CYCLES * (k + 12 - xing) - 10 < 62) ?
+                     XING_CYCLES * (k + 12 - xing) - 10 : 62, 2, 2);
+        end else begin
+          plan_markers(xing);
+        end
       end else begin
         plan_light(xing, 0, 62, 2, 2);
       end
