@@ -120,12 +120,20 @@ reports them without failing. Nothing here fails CI.
   - `upsets`: the coefficient checker's assertion that the scrub reads only
     in free cycles (`a_scrub_read_free`) fired during injection, because it
     also forbade the scrub's own write-back of the previous word in the same
-    cycle. The assertion was corrected, and the run has not been repeated
-    since.
+    cycle. The assertion was corrected. The small build was run again after
+    the merge, voter and hit-buffer voting changes: `VOTE_MISMATCHES`,
+    `ECC_CORRECTED` and the merge, voter and counter unit counts match the
+    upsets injected, but the injector has no unit counter for the hit
+    buffer's voted overflow report (3 of 2,000 upsets not injected) and
+    books upsets in the I2C target's `u_timer` to `VOTES_TIMER` (9 more
+    expected there and 9 fewer in `VOTES_I2C` than counted). The large build
+    was not run.
   - `dr5_upsets`: the queue-entry parity drops did not match the entries
     hit, and the test does not yet inject the voter's checked pipeline
-    fields, whose backdoor names are now listed in `doc/design.rst`. The run
-    has not been repeated since the merge drops every failing head at once.
+    fields, whose backdoor names are now listed in `doc/design.rst`. After
+    the merge began to drop every failing head at once, the small build
+    counted 131 parity drops for 295 queue entries hit, which was not
+    explained. The large build was not run.
   - `loss` in the small build: the front-end model, sending each port in
     deadline order, still missed the window with 1 strip in 4,000 crossings,
     which the block counts as late. Two ports carry four layers at Poisson
