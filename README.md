@@ -62,7 +62,9 @@ build.
 - Hough voter with one lane per slope bin, a three-stage read-modify-write
   per lane into dual-port RAM with forwarding at distances one and two, tags,
   cell parity and a paced background sweep that keeps every word within the
-  tag lifetime. Address, bank and write enable carry parity.
+  tag lifetime. Every lane stage checks the parity of its crossing, bank,
+  address and write-enable fields and drops and counts a failing operation,
+  and the merge output and the crossing pipelines beside the lanes are voted.
 - Candidate collector with two slots per lane and crossing, 3x3 ghost
   removal and top-K ranking, one crossing per cycle.
 - Fitter with roads centred on the bin, the nearest hit per layer chosen in
