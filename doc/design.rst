@@ -542,7 +542,9 @@ later sweeps clear the cells of the discarded crossings.
 
 The control registers, the crossing and close pipelines beside the lanes, the
 open tags, the table-error report and each lane's offer valid bit are voted.
-Widths are for the large build, with the small build in parentheses.
+The threshold carried beside the lanes (``u_voter.read_threshold_reg`` to
+``write_threshold_reg``) is not, because it only decides the offers of its own
+cluster. Widths are for the large build, with the small build in parentheses.
 
 =============================================  ========  ==========================================
 Instance (under ``msf_top``)                   Width     Fields, from the most significant end
