@@ -119,20 +119,22 @@ Signal             Dir  W     Meaning
 ``vote_mismatch``  out  1     register, to ``VOTES_TIMER``
 =================  ===  ====  ====================================================
 
-Every register of the timer is voted.
+Every register of the timer is voted, except the registered
+``vote_mismatch`` report.
 
-=================  =====  ==============================================
-Instance           Width  Content
-=================  =====  ==============================================
-``u_phase``        4      phase
-``u_xing_start``   1      phase 0 flag, reset to 1
-``u_seq``          8      sequence number
-``u_bcid``         12     BCID
-``u_bcr_count``    3      BCR count
-``u_init_busy``    1      initialization, reset to 1
-``u_first_live``   8      first live crossing, reset to 64
-``u_history``      128    BCID history
-=================  =====  ==============================================
+=============================  =====  ==============================================
+Instance (under ``msf_top``)   Width  Fields
+=============================  =====  ==============================================
+``u_timer.u_phase``            4      phase
+``u_timer.u_xing_start``       1      phase 0 flag, reset to 1
+``u_timer.u_seq``              8      sequence number
+``u_timer.u_bcid``             12     BCID
+``u_timer.u_bcr_count``        3      BCR count
+``u_timer.u_init_busy``        1      initialization, reset to 1
+``u_timer.u_first_live``       8      first live crossing, reset to 64
+``u_timer.u_history``          128    BCID history, entries 7 to 0, each live,
+                                      BCR count 3, BCID 12
+=============================  =====  ==============================================
 
 msf_config
 ~~~~~~~~~~
@@ -282,6 +284,15 @@ alone is 94 cycles at 1 MHz, so ``reg_rd_done`` within 8 cycles always comes
 in time. The target never reads ahead, and at most one access is in flight.
 The register address steps in the cycle after each access.
 
+The strap pins ``i2c_addr`` pass through their own ``msf_sync``, which is not
+reset, and one further compare stage. The target loads the synchronized value
+into the voted register ``u_strap`` in the cycles after reset until the first
+load, and in every cycle of initialization, whenever the last two samples agree.
+The address then holds until the next reset, and the target acknowledges no
+address before the first load. Requiring two equal samples keeps an upset in a
+synchronizer stage during the last load of initialization from changing the
+address until the next reset.
+
 The timeout counter restarts at every filtered SCL edge, start and stop, and
 counts while the state is not ``IDLE``. At 360,000 it returns the target to
 ``IDLE``, releases SDA in the same cycle, whatever SCL does, and raises
@@ -295,8 +306,8 @@ Signal                 Dir  W   Meaning
 ``i2c_scl``            in   1   pin
 ``i2c_sda``            in   1   pin
 ``i2c_sda_oe``         out  1   pin, voted register
-``i2c_addr``           in   7   strap pins, used without a synchronizer because
-                                they must not change while the block runs
+``i2c_addr``           in   7   strap pins, synchronized and captured into
+                                ``u_strap``
 ``reg_wr_valid``       out  1   byte write to ``msf_config``
 ``reg_rd_valid``       out  1   byte read request
 ``reg_addr``           out  16  register address
@@ -307,24 +318,26 @@ Signal                 Dir  W   Meaning
 ``vote_mismatch``      out  1   register, to ``VOTES_I2C``
 =====================  ===  ==  ===================================================
 
-Every register of the target is voted except the two synchronizer stages. An
-upset there is a one-cycle pulse, which the filter removes. The voted registers
-are these.
+Every register of the target is voted except the synchronizer stages of SCL,
+SDA and the straps, the strap compare stage and the ``vote_mismatch`` report.
+An upset in an SCL or SDA stage is a one-cycle pulse, which the filter removes,
+and one in a strap stage is never loaded. The voted registers are these.
 
-=================================  =====  ================================================
-Instance (under ``u_i2c_target``)  Width  Fields
-=================================  =====  ================================================
-``u_scl_filter.u_state``           8      sample count 5, level, rising edge, falling edge
-``u_sda_filter.u_state``           8      sample count 5, level, rising edge, falling edge
-``u_control``                      7      state 3, bit count 4
-``u_shift``                        8      received byte, write data or byte to send
-``u_address``                      24     staged high address byte 8, register address 16
-``u_drive``                        9      cycles to the SDA change 7, level to drive,
-                                          ``i2c_sda_oe``
-``u_timer``                        19     cycles since the last bus event
-``u_request``                      3      ``reg_wr_valid``, ``reg_rd_valid``,
-                                          ``timeout_valid``
-=================================  =====  ================================================
+===============================================  =====  ================================================
+Instance (under ``msf_top``)                     Width  Fields
+===============================================  =====  ================================================
+``u_i2c_target.u_strap``                         8      address captured, strap address 7
+``u_i2c_target.u_scl_filter.u_state``            8      sample count 5, level, rising edge, falling edge
+``u_i2c_target.u_sda_filter.u_state``            8      sample count 5, level, rising edge, falling edge
+``u_i2c_target.u_control``                       7      state 3, bit count 4
+``u_i2c_target.u_shift``                         8      received byte, write data or byte to send
+``u_i2c_target.u_address``                       24     staged high address byte 8, register address 16
+``u_i2c_target.u_drive``                         9      cycles to the SDA change 7, level to drive,
+                                                        ``i2c_sda_oe``
+``u_i2c_target.u_timer``                         19     cycles since the last bus event
+``u_i2c_target.u_request``                       3      ``reg_wr_valid``, ``reg_rd_valid``,
+                                                        ``timeout_valid``
+===============================================  =====  ================================================
 
 msf_intake_port
 ~~~~~~~~~~~~~~~
@@ -751,22 +764,28 @@ is reachable from the pins.
 msf_fcmd
 ~~~~~~~~
 
-The decoder takes the port without an input register. In the transfer cycle
-it forms the syndrome and parity of ``s_fcmd_data``, corrects a single error in
-a data bit and judges the command. A transfer outside initialization is the
-first of its crossing unless an earlier one was taken since phase 0. The first command
-with no double error and an assigned code is accepted into the pending slot of
-the crossing. In phase 8 the pending slot moves to the scheduled slot, so the
-scheduled slot holds the command of crossing k throughout crossing k + 1. The
-actions of the scheduled command are raised in phase 8 of k + 1, and an orbit
-mark is checked against ``bcid`` in phase 0 of k + 2.
+The decoder registers the port in the voted input register ``u_input``, which
+also drops transfers made during initialization. In the cycle after the
+transfer it forms the syndrome and parity of the registered codeword, corrects
+a single error in a data bit and judges the command. The transfers of crossing
+k are therefore judged in phases 1 to 8 of k and in phase 0 of k + 1. A
+transfer is the first of its crossing when it was made in phase 0 (judged in
+phase 1) or when no earlier one of its crossing was taken. The first command
+with no double error and an assigned code is accepted into the pending slot.
+In phase 0 of k + 1, once the last transfer of k is judged, the pending slot
+moves to the scheduled slot, so the scheduled slot holds the command of
+crossing k from phase 1 of k + 1 to phase 0 of k + 2. The actions of the
+scheduled command are raised in phase 8 of k + 1, and an orbit mark is checked
+against ``bcid`` in phase 0 of k + 2.
 
 The calibration delay is read in phase 8 of k + 1. A delay of zero pulses in
 phase 0 of k + 2. Otherwise the pulse waits with a count of the remaining
 crossing starts, and a pulse that falls due in the same phase 0 as a new
-command with a delay of zero is sent once. Counter events leave as registered
-pulses one or two cycles after their cause. ``dropped_count`` is 2 in a cycle
-in which a decode drop and a calibration drop meet.
+command with a delay of zero is sent once. The decode events
+(``apply_receive``, ``corrected_valid`` and a decode drop) leave as registered
+pulses two cycles after the transfer, and the others one cycle after their
+cause. ``dropped_count`` is 2 in a cycle in which a decode drop and a
+calibration drop meet.
 
 =======================  ===  ====  =============================================
 Signal                   Dir  W     Meaning
@@ -780,7 +799,7 @@ Signal                   Dir  W     Meaning
 ``init_busy``            in   1     timer
 ``cal_delay``            in   8     from ``msf_config``
 ``bcr_load``             out  1     register, phase 8
-``apply_receive``        out  1     register, cycle after the transfer
+``apply_receive``        out  1     register, two cycles after the transfer
 ``apply_load``           out  1     register, phase 8
 ``fcmd_resync_load``     out  1     register, phase 8, counts ``RESYNCS``
 ``cal_pulse``            out  1     register, the top-level pin
@@ -793,20 +812,25 @@ Signal                   Dir  W     Meaning
 ``vote_mismatch``        out  1     register, to ``VOTES_FCMD``
 =======================  ===  ====  =============================================
 
-Every register of the decoder is voted, including the event and output
-registers, because a spurious action would discard or move many crossings.
+Every register of the decoder is voted, including the input, event and output
+registers, because a spurious action would discard or move many crossings. Only
+the registered ``vote_mismatch`` report is not.
 
-=================  =====  ==============================================
-Instance           Width  Content
-=================  =====  ==============================================
-``u_taken``        1      a command was transferred in this crossing
-``u_slots``        10     scheduled and pending slots, each valid and code
-``u_action``       5      phase 8 actions and the orbit check
-``u_event``        6      counter events and ``apply_receive``
-``u_cal_wait``     9      pending pulse and its remaining crossings
-``u_cal_pulse``    1      calibration pulse
-``u_cal_seq``      8      crossing of the pulse
-=================  =====  ==============================================
+=============================  =====  ==================================================
+Instance (under ``msf_top``)   Width  Fields
+=============================  =====  ==================================================
+``u_fcmd.u_input``             9      transfer valid outside initialization, codeword 8
+``u_fcmd.u_taken``             1      a transfer of this crossing was judged
+``u_fcmd.u_slots``             10     scheduled valid, scheduled code 4, pending
+                                      valid, pending code 4
+``u_fcmd.u_action``            5      orbit check, calibration, resync, apply,
+                                      crossing reset
+``u_fcmd.u_event``             6      orbit error, orbit, calibration drop, decode
+                                      drop, corrected, ``apply_receive``
+``u_fcmd.u_cal_wait``          9      pulse pending, crossings left 8
+``u_fcmd.u_cal_pulse``         1      ``cal_pulse``
+``u_fcmd.u_cal_seq``           8      crossing of the pulse
+=============================  =====  ==================================================
 
 msf_watchdog
 ~~~~~~~~~~~~
@@ -851,15 +875,18 @@ Signal                     Dir  W     Meaning
                                       ``VOTES_FCMD``
 =========================  ===  ====  =============================================
 
-=====================  =====  ==============================================
-Instance               Width  Content
-=====================  =====  ==============================================
-``u_lag``              9      lag in crossings, reset to 1
-``u_closed_prev``      8      ``closed_through`` of the last cycle
-``u_rebase``           2      cycles after a resync
-``u_stall``            2      stall found, frame report kept
-``u_resync``           1      resync request
-=====================  =====  ==============================================
+Every register of the watchdog is voted, except the registered
+``vote_mismatch`` report.
+
+=============================  =====  ==================================================
+Instance (under ``msf_top``)   Width  Fields
+=============================  =====  ==================================================
+``u_watchdog.u_lag``           9      lag in crossings, reset to 1
+``u_watchdog.u_closed_prev``   8      ``closed_through`` of the last cycle
+``u_watchdog.u_rebase``        2      resync two cycles ago, resync in the last cycle
+``u_watchdog.u_stall``         2      stall found, frame report kept
+``u_watchdog.u_resync``        1      ``watchdog_resync_load``
+=============================  =====  ==================================================
 
 Memories
 --------
@@ -883,8 +910,9 @@ switches on the same crossing boundary.
 Signal                    Dir  W     Meaning
 ========================  ===  ====  =============================================
 ``bcr_load``              out  1     ``msf_fcmd`` to the timer, phase 8
-``apply_receive``         out  1     ``msf_fcmd`` to ``msf_config``, one cycle after
-                                     the transfer of a correct or corrected apply
+``apply_receive``         out  1     ``msf_fcmd`` to ``msf_config``, two cycles
+                                     after the transfer of a correct or corrected
+                                     apply
 ``apply_load``            out  1     ``msf_fcmd`` to ``msf_config``, phase 8
 ``fcmd_resync_load``      out  1     ``msf_fcmd``, phase 8
 ``watchdog_resync_load``  out  1     ``msf_watchdog``, phase 8

@@ -57,7 +57,8 @@ Port                  Dir   Width                 Description
 ``i2c_scl``           in    1                     I2C clock (asynchronous)
 ``i2c_sda``           in    1                     I2C data input (asynchronous)
 ``i2c_sda_oe``        out   1                     Pulls SDA low when high
-``i2c_addr``          in    7                     I2C target address, from strap pins
+``i2c_addr``          in    7                     I2C target address, strap pins
+                                                  (asynchronous, captured after reset)
 ``cal_pulse``         out   1                     Front-end calibration pulse
 ====================  ====  ====================  ==========================================
 
@@ -543,7 +544,10 @@ A fast command is transferred in a cycle with ``s_fcmd_valid`` high. The
 first command transferred in a crossing is decoded, and every later one in the
 same crossing is dropped and counted, whatever the first one decoded to. A
 command received in crossing k acts at the start of crossing k + 2. Commands
-transferred in reset or during initialization are ignored and not counted.
+transferred in reset or during initialization are ignored and not counted. The
+port is registered at the pin, and a command is decoded in the cycle after its
+transfer. An apply reaches the configuration unit two cycles after its
+transfer, and the refusal rules of Epoch switch judge it in that cycle.
 
 The 4-bit code d[3:0] is sent as an extended Hamming (8,4) codeword c[7:0].
 Bits 1 to 7 follow the Hamming positions: c[1] = d0 ^ d1 ^ d3, c[2] = d0 ^ d2
@@ -668,6 +672,13 @@ The I2C target answers at the 7-bit address on ``i2c_addr`` at standard, fast
 and fast-plus speeds (SCL up to 1 MHz). SCL and SDA are synchronized to the
 core clock and filtered, and a pulse shorter than 18 cycles (50 ns) on either
 line is ignored. The target never stretches SCL.
+
+The address is captured from the strap pins after reset. The pins are
+synchronized to the core clock and sampled in every cycle of initialization,
+and a sample is taken only when it equals the one before it. The address taken
+last, which is the value at the pins in cycles 572 and 573 after reset, is kept
+until the next reset, so a change of the pins after that has no effect. Keep
+the pins stable from reset until the end of cycle 573.
 
 A write transfers the two register address bytes, most significant first, then
 data bytes, each acknowledged. A read either follows a write of the two

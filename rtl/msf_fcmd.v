@@ -34,6 +34,12 @@ module msf_fcmd (
   localparam [PHASE_W-1:0] LAST_PHASE = `MSF_LAST_PHASE;
   localparam [PHASE_W-1:0] ACTION_PHASE = `MSF_LAST_PHASE - 1;
 
+  // The decoder sees a transfer one cycle late, so phase 1 holds phase 0's transfer
+  localparam [PHASE_W-1:0] FIRST_INPUT_PHASE = 1;
+
+  // Input register: valid and codeword
+  localparam INPUT_W = 9;
+
   // Command slot: valid and code
   localparam SLOT_W = CODE_W + 1;
 
@@ -75,11 +81,26 @@ module msf_fcmd (
   reg                cal_pulse_next;
   reg  [  SEQ_W-1:0] cal_seq_next;
 
-  wire [        6:0] mismatch;
+  wire               input_valid_reg;
+  wire [        7:0] input_data_reg;
+
+  wire [        7:0] mismatch;
   reg                vote_mismatch_reg;
 
+  // Register the port, dropping transfers of initialization
+  msf_tmr_reg #(
+      .WIDTH(INPUT_W)
+  ) u_input (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({s_fcmd_valid && !init_busy, s_fcmd_data}),
+      .q({input_valid_reg, input_data_reg}),
+      .mismatch(mismatch[7])
+  );
+
   // Syndrome and overall parity
-  wire [        7:0] word = s_fcmd_data;
+  wire [        7:0] word = input_data_reg;
   wire [        2:0] syndrome;
   wire               parity_odd = ^word;
 
@@ -98,9 +119,10 @@ module msf_fcmd (
   };
   wire assigned = (code >= `MSF_FCMD_BCR) && (code <= `MSF_FCMD_RESYNC);
 
-  // Take the first command of each crossing outside initialization
-  wire take = s_fcmd_valid && !init_busy;
-  wire first = take && (xing_start || !taken_reg);
+  // Take the first command of each crossing
+  wire input_first_phase = (phase == FIRST_INPUT_PHASE);
+  wire take = input_valid_reg;
+  wire first = take && (input_first_phase || !taken_reg);
   wire accept = first && !double_error && assigned;
   wire decode_drop = take && !accept;
 
@@ -110,12 +132,12 @@ module msf_fcmd (
   wire cal_take = action_reg[ACT_CAL] && !cal_busy;
   wire cal_now = cal_take && (cal_delay == {DELAY_W{1'b0}});
 
-  // Record the command of this crossing and hand it on at the boundary
+  // Record the command of this crossing and hand it on once its last transfer is judged
   always @(*) begin
-    taken_next = xing_start ? take : (taken_reg || take);
+    taken_next = input_first_phase ? take : (taken_reg || take);
     pending_next = pending_reg;
     scheduled_next = scheduled_reg;
-    if (phase == LAST_PHASE) begin
+    if (xing_start) begin
       pending_next   = {SLOT_W{1'b0}};
       scheduled_next = accept ? {1'b1, code} : pending_reg;
     end else if (accept) begin

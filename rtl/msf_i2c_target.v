@@ -82,8 +82,16 @@ module msf_i2c_target #(
   reg                write_next;
   reg                read_next;
   reg                timeout_next;
-  wire [        6:0] unit_mismatch;
+  wire [        7:0] unit_mismatch;
   reg                vote_mismatch_reg;
+
+  // Strap address
+  wire [        6:0] strap_sync;
+  reg  [        6:0] strap_prev_reg;
+  wire               strap_stable;
+  wire               strap_load;
+  wire               strap_valid_reg;
+  wire [        6:0] strap_address_reg;
 
   // Bus conditions
   wire               start;
@@ -101,6 +109,39 @@ module msf_i2c_target #(
       .rst     (rst),
       .async_in({i2c_scl, i2c_sda}),
       .sync_out({scl_sync, sda_sync})
+  );
+
+  // The strap synchronizer and its compare stage are not reset, so that they
+  // hold pin samples in the first cycle after reset.
+  msf_sync #(
+      .WIDTH      (7),
+      .RESET_VALUE(1'b0)
+  ) u_strap_sync (
+      .clk     (clk),
+      .rst     (1'b0),
+      .async_in(i2c_addr),
+      .sync_out(strap_sync)
+  );
+
+  always @(posedge clk) begin
+    strap_prev_reg <= strap_sync;
+  end
+
+  // Capture the address after reset and through initialization. Two equal
+  // samples are required, because an upset in a synchronizer stage during the
+  // last capture would otherwise change the address until the next reset.
+  assign strap_stable = strap_sync == strap_prev_reg;
+  assign strap_load = (init_busy || !strap_valid_reg) && strap_stable;
+
+  msf_tmr_reg #(
+      .WIDTH(8)
+  ) u_strap (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (strap_load),
+      .d       ({1'b1, strap_sync}),
+      .q       ({strap_valid_reg, strap_address_reg}),
+      .mismatch(unit_mismatch[7])
   );
 
   // SDA takes a longer window than SCL, so that data changed right after the
@@ -134,7 +175,7 @@ module msf_i2c_target #(
   assign start = sda_fall && scl;
   assign stop = sda_rise && scl;
   assign activity = scl_rise || scl_fall || start || stop;
-  assign address_match = shift_reg[7:1] == i2c_addr;
+  assign address_match = strap_valid_reg && shift_reg[7:1] == strap_address_reg;
   assign timeout = state_reg != IDLE && !activity && timer_reg == TIMEOUT_CYCLES - 1;
 
   // Next transaction state

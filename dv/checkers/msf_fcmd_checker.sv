@@ -25,6 +25,8 @@ module msf_fcmd_checker (
     input                    orbit_error_valid
 );
 
+  localparam [`MSF_PHASE_W-1:0] RECEIPT_FIRST_PHASE = 2;
+
   logic [3:0] actions;
   logic apply_current;
   logic apply_previous;
@@ -32,14 +34,14 @@ module msf_fcmd_checker (
 
   assign actions = {bcr_load, apply_load, fcmd_resync_load, cal_act};
 
-  // Applies by the crossing of their transfer, which ended one cycle before the receipt
+  // Applies by the crossing of their transfer, two cycles before the receipt
   always_ff @(posedge clk) begin
     if (rst) begin
       apply_current  <= 1'b0;
       apply_previous <= 1'b0;
-    end else if (xing_start) begin
-      apply_previous <= apply_current || apply_receive;
-      apply_current  <= 1'b0;
+    end else if (phase == RECEIPT_FIRST_PHASE) begin
+      apply_previous <= apply_current;
+      apply_current  <= apply_receive;
     end else if (apply_receive) begin
       apply_current <= 1'b1;
     end
@@ -82,7 +84,11 @@ module msf_fcmd_checker (
   // Every transfer after the first in a crossing is counted as dropped
   a_drop_second :
   assert property (@(posedge clk) disable iff (rst)
-    s_fcmd_valid && !init_busy && !xing_start && transfers >= 1 |=> dropped_count >= 1);
+    s_fcmd_valid && !init_busy && !xing_start && transfers >= 1 |=> ##1 dropped_count >= 1);
+
+  // A transfer reaches the decoder through its input register only
+  a_receipt_delay :
+  assert property (@(posedge clk) disable iff (rst) apply_receive |-> $past(s_fcmd_valid, 2));
 
   // The pulse is in phase 0 and names its own crossing
   a_cal_phase :

@@ -11,7 +11,9 @@ module msf_i2c_target_checker (
     input [3:0] bits,
     input       reg_wr_valid,
     input       reg_rd_valid,
-    input       reg_rd_done
+    input       reg_rd_done,
+    input       strap_valid,
+    input [6:0] strap_address
 );
 
   localparam DONE_LIMIT = 8;
@@ -68,6 +70,12 @@ module msf_i2c_target_checker (
   assert property (@(posedge clk) disable iff (rst) reg_wr_valid || reg_rd_valid |-> !init_busy)
   else $error("i2c target: register access during initialization");
 
+  // The strap address holds once captured outside initialization
+  a_strap_static :
+  assert property (@(posedge clk) disable iff (rst)
+    !init_busy && $past(!rst && strap_valid) |-> strap_valid && $stable(strap_address))
+  else $error("i2c target: strap address changed after initialization");
+
   // Reads finish within their bound
   a_read_time :
   assert property (@(posedge clk) disable iff (rst) read_pending |-> read_age < DONE_LIMIT)
@@ -100,5 +108,7 @@ bind msf_i2c_target msf_i2c_target_checker u_i2c_target_checker (
     .bits        (bits_reg),
     .reg_wr_valid(reg_wr_valid),
     .reg_rd_valid(reg_rd_valid),
-    .reg_rd_done (reg_rd_done)
+    .reg_rd_done (reg_rd_done),
+    .strap_valid (strap_valid_reg),
+    .strap_address(strap_address_reg)
 );

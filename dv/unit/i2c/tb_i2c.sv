@@ -713,6 +713,49 @@ module tb_i2c #(
     i2c_read(target_address, 1'b0, 16'd0, 1, 1'b1, "read after the second reset");
   endtask
 
+  // Strap pins changed after initialization, during reset and during initialization
+  task automatic run_strap();
+    logic [7:0] data[$];
+    logic [6:0] captured = target_address;
+    logic [6:0] moved;
+    logic [6:0] late;
+
+    do moved = 7'($urandom_range(8, 119)); while (moved == captured);
+    do late = 7'($urandom_range(8, 119)); while (late == captured || late == moved);
+    random_data(2, data);
+
+    $display("i2c: strap pins moved from 0x%02h to 0x%02h after initialization", captured, moved);
+    target_address = moved;
+    tick(20);
+    i2c_write(moved, 2, 16'($urandom), data, 1'b0, "write to the moved strap value");
+    i2c_read(captured, 1'b0, 16'd0, 2, 1'b1, "read at the captured address");
+    i2c_write(captured, 2, 16'($urandom), data, 1'b1, "write at the captured address");
+
+    $display("i2c: reset with the strap pins at 0x%02h", moved);
+    reset_target(4, 300);
+    wait_init();
+    i2c_write(moved, 2, 16'($urandom), data, 1'b1, "write at the address captured in reset");
+    i2c_read(moved, 1'b0, 16'd0, 2, 1'b1, "read at the address captured in reset");
+    i2c_read(captured, 1'b0, 16'd0, 1, 1'b0, "read at the address before the reset");
+
+    $display("i2c: strap pins moved to 0x%02h during initialization", late);
+    reset_target(3, 900);
+    tick(400);
+    target_address = late;
+    wait_init();
+    target_address = captured;
+    tick(20);
+    i2c_write(late, 2, 16'($urandom), data, 1'b1, "write at the address of the end of initialization");
+    i2c_read(moved, 1'b0, 16'd0, 1, 1'b0, "read at the address of the reset");
+    i2c_read(captured, 1'b0, 16'd0, 1, 1'b0, "read at the address set after initialization");
+    i2c_read(late, 1'b0, 16'd0, 2, 1'b1, "read at the captured address after the pins moved");
+
+    // Leave the pins and the captured address equal for the tests that follow
+    reset_target(5, 200);
+    wait_init();
+    i2c_read(captured, 1'b0, 16'd0, 1, 1'b1, "read at the restored strap address");
+  endtask
+
   // Random mix of transactions, speeds and spikes
   task automatic run_random(int count);
     logic [7:0] data[$];
@@ -767,6 +810,7 @@ module tb_i2c #(
     run_timeout();
     speed = 1;
     run_reset_mid();
+    run_strap();
     run_random(random_count);
 
     $display("i2c: %0d bytes, %0d spikes, %0d timeouts, %0d vote corrections, %0d cycles",

@@ -156,8 +156,7 @@ reports them without failing. Nothing here fails CI.
   command, I2C and watchdog units were added. It has not been repeated, so
   the flop count, the three-flops-per-voted-bit check and timing of the new
   logic are not measured. The voter lane now decodes the selected offset
-  codeword in the same cycle as its subtract, and the fast-command decoder
-  has no input register, both untimed.
+  codeword in the same cycle as its subtract, which is untimed.
 - The merge's output register (cluster crossing and bank) is neither voted
   nor parity-checked, so an upset there can move one cluster into another
   crossing. The intake's close-marker crossing fields before the entry
@@ -166,8 +165,7 @@ reports them without failing. Nothing here fails CI.
   voting rewrote their lines. No replacement rows have been drawn, and the
   new command, watchdog and I2C units have none. Planted-fault runs build
   with `SIM_OPT=-O0`, because each builds a full testbench.
-- The I2C target's strap address is used without a synchronizer and must be
-  static. The target has no upset-injection test.
+- The I2C target has no upset-injection test of its own.
 - The voter takes one vote cycle in four once its sweep credit reaches its
   limit, so sustained traffic above three clusters in four cycles for more
   than about 250 cycles loses vote capacity. Poisson mean 6 never reaches that
