@@ -112,7 +112,7 @@ test: test-model test-unit test-top
 	@echo "test: all passed"
 
 # Planted faults, applied to copies of the RTL, for units whose tests pass
-MUTANT_UNITS := voter collector fitter intake merge hitbuf timer framer counters config
+MUTANT_UNITS := voter collector fitter intake merge hitbuf timer framer counters config fcmd i2c watchdog
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --timeout 2400 --units $(subst $(space),$(comma),$(strip $(MUTANT_UNITS)))
