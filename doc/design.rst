@@ -297,7 +297,7 @@ The timeout counter restarts at every filtered SCL edge, start and stop, and
 counts while the state is not ``IDLE``. At 360,000 it returns the target to
 ``IDLE``, releases SDA in the same cycle, whatever SCL does, and raises
 ``timeout_valid`` for one cycle. While ``init_busy`` is high every register
-of the target is held at its reset value.
+of the target except ``u_strap`` is held at its reset value.
 
 =====================  ===  ==  ===================================================
 Signal                 Dir  W   Meaning
