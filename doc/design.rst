@@ -781,10 +781,12 @@ against ``bcid`` in phase 0 of k + 2.
 The calibration delay is read in phase 8 of k + 1. A delay of zero pulses in
 phase 0 of k + 2. Otherwise the pulse waits with a count of the remaining
 crossing starts, and a pulse that falls due in the same phase 0 as a new
-command with a delay of zero is sent once. The decode events
-(``apply_receive``, ``corrected_valid`` and a decode drop) leave as registered
-pulses two cycles after the transfer, and the others one cycle after their
-cause. ``dropped_count`` is 2 in a cycle in which a decode drop and a
+command with a delay of zero is sent once. ``apply_receive`` is not
+registered. It leaves in the cycle the apply is judged, one cycle after the
+transfer, because ``msf_config`` books an apply to the crossing in which it
+arrives. The counter events leave as registered pulses, ``corrected_valid``
+and a decode drop two cycles after the transfer and the others one cycle after
+their cause. ``dropped_count`` is 2 in a cycle in which a decode drop and a
 calibration drop meet.
 
 =======================  ===  ====  =============================================
@@ -799,7 +801,7 @@ Signal                   Dir  W     Meaning
 ``init_busy``            in   1     timer
 ``cal_delay``            in   8     from ``msf_config``
 ``bcr_load``             out  1     register, phase 8
-``apply_receive``        out  1     register, two cycles after the transfer
+``apply_receive``        out  1     decode stage, cycle after the transfer
 ``apply_load``           out  1     register, phase 8
 ``fcmd_resync_load``     out  1     register, phase 8, counts ``RESYNCS``
 ``cal_pulse``            out  1     register, the top-level pin
@@ -825,8 +827,8 @@ Instance (under ``msf_top``)   Width  Fields
                                       valid, pending code 4
 ``u_fcmd.u_action``            5      orbit check, calibration, resync, apply,
                                       crossing reset
-``u_fcmd.u_event``             6      orbit error, orbit, calibration drop, decode
-                                      drop, corrected, ``apply_receive``
+``u_fcmd.u_event``             5      orbit error, orbit, calibration drop, decode
+                                      drop, corrected
 ``u_fcmd.u_cal_wait``          9      pulse pending, crossings left 8
 ``u_fcmd.u_cal_pulse``         1      ``cal_pulse``
 ``u_fcmd.u_cal_seq``           8      crossing of the pulse
@@ -910,9 +912,8 @@ switches on the same crossing boundary.
 Signal                    Dir  W     Meaning
 ========================  ===  ====  =============================================
 ``bcr_load``              out  1     ``msf_fcmd`` to the timer, phase 8
-``apply_receive``         out  1     ``msf_fcmd`` to ``msf_config``, two cycles
-                                     after the transfer of a correct or corrected
-                                     apply
+``apply_receive``         out  1     ``msf_fcmd`` to ``msf_config``, one cycle after
+                                     the transfer of a correct or corrected apply
 ``apply_load``            out  1     ``msf_fcmd`` to ``msf_config``, phase 8
 ``fcmd_resync_load``      out  1     ``msf_fcmd``, phase 8
 ``watchdog_resync_load``  out  1     ``msf_watchdog``, phase 8

@@ -546,8 +546,7 @@ same crossing is dropped and counted, whatever the first one decoded to. A
 command received in crossing k acts at the start of crossing k + 2. Commands
 transferred in reset or during initialization are ignored and not counted. The
 port is registered at the pin, and a command is decoded in the cycle after its
-transfer. An apply reaches the configuration unit two cycles after its
-transfer, and the refusal rules of Epoch switch judge it in that cycle.
+transfer. The refusal rules of Epoch switch judge an apply in that cycle.
 
 The 4-bit code d[3:0] is sent as an extended Hamming (8,4) codeword c[7:0].
 Bits 1 to 7 follow the Hamming positions: c[1] = d0 ^ d1 ^ d3, c[2] = d0 ^ d2

@@ -50,14 +50,13 @@ module msf_fcmd (
   localparam ACT_CAL = 3;
   localparam ACT_W = 4;
 
-  // Event bits counted or sent one cycle after they happen
-  localparam EVENT_APPLY = 0;
-  localparam EVENT_CORRECTED = 1;
-  localparam EVENT_DECODE_DROP = 2;
-  localparam EVENT_CAL_DROP = 3;
-  localparam EVENT_ORBIT = 4;
-  localparam EVENT_ORBIT_ERROR = 5;
-  localparam EVENT_W = 6;
+  // Event bits counted one cycle after they happen
+  localparam EVENT_CORRECTED = 0;
+  localparam EVENT_DECODE_DROP = 1;
+  localparam EVENT_CAL_DROP = 2;
+  localparam EVENT_ORBIT = 3;
+  localparam EVENT_ORBIT_ERROR = 4;
+  localparam EVENT_W = 5;
 
   wire               taken_reg;
   wire [ SLOT_W-1:0] pending_reg;
@@ -189,7 +188,6 @@ module msf_fcmd (
   // Gather the events of this cycle
   always @(*) begin
     event_next = {EVENT_W{1'b0}};
-    event_next[EVENT_APPLY] = accept && (code == `MSF_FCMD_APPLY);
     event_next[EVENT_CORRECTED] = first && single_error;
     event_next[EVENT_DECODE_DROP] = decode_drop;
     event_next[EVENT_CAL_DROP] = action_reg[ACT_CAL] && cal_busy;
@@ -287,7 +285,11 @@ module msf_fcmd (
   assign bcr_load = action_reg[ACT_BCR];
   assign apply_load = action_reg[ACT_APPLY];
   assign fcmd_resync_load = action_reg[ACT_RESYNC];
-  assign apply_receive = event_reg[EVENT_APPLY];
+
+  // Send an apply in the cycle it is judged, one cycle after its transfer,
+  // because the configuration unit books it to the crossing it arrives in.
+  assign apply_receive = accept && (code == `MSF_FCMD_APPLY);
+
   assign corrected_valid = event_reg[EVENT_CORRECTED];
   assign dropped_count = {1'b0, event_reg[EVENT_DECODE_DROP]} + {1'b0, event_reg[EVENT_CAL_DROP]};
   assign orbit_valid = event_reg[EVENT_ORBIT];

@@ -25,7 +25,7 @@ module msf_fcmd_checker (
     input                    orbit_error_valid
 );
 
-  localparam [`MSF_PHASE_W-1:0] RECEIPT_FIRST_PHASE = 2;
+  localparam [`MSF_PHASE_W-1:0] RECEIPT_FIRST_PHASE = 1;
 
   logic [3:0] actions;
   logic apply_current;
@@ -34,7 +34,7 @@ module msf_fcmd_checker (
 
   assign actions = {bcr_load, apply_load, fcmd_resync_load, cal_act};
 
-  // Applies by the crossing of their transfer, two cycles before the receipt
+  // Applies by the crossing of their transfer, one cycle before the receipt
   always_ff @(posedge clk) begin
     if (rst) begin
       apply_current  <= 1'b0;
@@ -88,7 +88,7 @@ module msf_fcmd_checker (
 
   // A transfer reaches the decoder through its input register only
   a_receipt_delay :
-  assert property (@(posedge clk) disable iff (rst) apply_receive |-> $past(s_fcmd_valid, 2));
+  assert property (@(posedge clk) disable iff (rst) apply_receive |-> $past(s_fcmd_valid));
 
   // The pulse is in phase 0 and names its own crossing
   a_cal_phase :

@@ -396,7 +396,7 @@ module tb_fcmd #(
     case (code)
       CODE_BCR: exp_bcr[XING*(xing+2)-1] = 1'b1;
       CODE_APPLY: begin
-        exp_receive[when+2] = 1'b1;
+        exp_receive[when+1] = 1'b1;
         exp_apply_load[XING*(xing+2)-1] = 1'b1;
       end
       CODE_RESYNC: exp_resync[XING*(xing+2)-1] = 1'b1;
