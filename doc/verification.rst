@@ -223,7 +223,12 @@ chamber's strip resolution and is not part of it.
 
 Fit accuracy. For every segment the checker repeats the least-squares fit of
 the segment's own hits in double precision with NumPy and compares slope and
-intercept in units of their least significant bits.
+intercept in units of their least significant bits. The accuracy rule holds
+only for coefficients computed from the ``Z_POS`` registers of the same bank
+(Fit arithmetic in the interface specification). A test that writes other
+coefficients, such as ``epoch_rewrite``, gets its segments of that mask and
+epoch judged against the stored coefficients evaluated in double precision
+instead, with the same 1 LSB limit, and the checker reports them apart.
 
 Upsets. The ``upsets`` test injects 2,000 single-bit upsets during random
 traffic, alternating between one copy of a voted register and one bit of an

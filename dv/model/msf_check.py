@@ -4,6 +4,7 @@
 import argparse
 import os
 import sys
+from fractions import Fraction
 
 import numpy as np
 
@@ -220,6 +221,10 @@ class Checker:
         self.fit_degenerate = 0
         self.fit_saturated = 0
         self.fit_skipped = 0
+        self.fit_other_coefficients = 0
+        self.fit_other_worst = 0.0
+        self.fit_other_outside = 0
+        self.geometry_cache = {}
         self.late_hits = 0
         self.out_of_window_hits = 0
 
@@ -279,6 +284,26 @@ class Checker:
             return None
         return model.choose_hits(fields["slope_bin"], fields["intercept_bin"], result.hit_buffer, bank)
 
+    def coefficients_from_z(self, bank, mask):
+        # Segments whose mask coefficients were not computed from the bank's
+        # own Z_POS registers are outside the accuracy rule of Fit arithmetic.
+        key = (tuple(bank.z_pos), bank.coefficients[mask], mask)
+        if key not in self.geometry_cache:
+            chosen = [z for layer, z in enumerate(bank.z_pos) if mask >> layer & 1]
+            count = len(chosen)
+            sum_z = sum(chosen)
+            sum_zz = sum(z * z for z in chosen)
+            det = count * sum_zz - sum_z * sum_z
+            if det == 0:
+                exact = (Fraction(0), Fraction(0), Fraction(0))
+            else:
+                scale = 1 << 28
+                exact = (Fraction(scale * count, det), Fraction(-scale * sum_z, det),
+                         Fraction(scale * sum_zz, det))
+            self.geometry_cache[key] = all(abs(Fraction(stored) - value) <= Fraction(1, 2)
+                                           for stored, value in zip(bank.coefficients[mask], exact))
+        return self.geometry_cache[key]
+
     def measure_fit(self, model, result, frame):
         bank = model.bank_of(result.crossing)
         for index in range(min(frame["count"], self.build.segments)):
@@ -296,21 +321,40 @@ class Checker:
             if len(set(z_values)) < 2:
                 self.fit_degenerate += 1
                 continue
-            slope, intercept = np.polyfit(np.array(z_values, dtype=float),
-                                          np.array(x_values, dtype=float), 1)
+
+            # Fit the hits, or evaluate the stored coefficients in floating point
+            geometry = self.coefficients_from_z(bank, mask)
+            if geometry:
+                slope, intercept = np.polyfit(np.array(z_values, dtype=float),
+                                              np.array(x_values, dtype=float), 1)
+            else:
+                centre = 32 * fields["intercept_bin"] + 16
+                sum_v = float(sum(x - centre for x in x_values))
+                sum_zv = float(sum(z * (x - centre) for z, x in zip(z_values, x_values)))
+                coef_a, coef_b, coef_c = (float(value) for value in bank.coefficients[mask])
+                slope = (coef_a * sum_zv + coef_b * sum_v) / float(1 << 28)
+                intercept = (coef_b * sum_zv + coef_c * sum_v) / float(1 << 28) + centre
             slope *= SLOPE_SCALE
             slope_limit = 1 << (msf.SLOPE_WIDTH - 1)
             intercept_limit = 1 << (self.build.intercept_width - 1)
             if abs(slope) >= slope_limit - 1 or abs(intercept) >= intercept_limit - 1:
                 self.fit_saturated += 1
                 continue
-            self.fit_segments += 1
+
+            # Judge against the fit or against the stored coefficients
             slope_error = abs(fields["slope"] - slope)
             intercept_error = abs(fields["intercept"] - intercept)
-            self.fit_worst_slope = max(self.fit_worst_slope, slope_error)
-            self.fit_worst_intercept = max(self.fit_worst_intercept, intercept_error)
-            if max(slope_error, intercept_error) > FIT_TOLERANCE + 1e-9:
-                self.fit_outside += 1
+            if geometry:
+                self.fit_segments += 1
+                self.fit_worst_slope = max(self.fit_worst_slope, slope_error)
+                self.fit_worst_intercept = max(self.fit_worst_intercept, intercept_error)
+                if max(slope_error, intercept_error) > FIT_TOLERANCE + 1e-9:
+                    self.fit_outside += 1
+            else:
+                self.fit_other_coefficients += 1
+                self.fit_other_worst = max(self.fit_other_worst, slope_error, intercept_error)
+                if max(slope_error, intercept_error) > FIT_TOLERANCE + 1e-9:
+                    self.fit_other_outside += 1
 
     def measure_efficiency(self, run, decoded, model, results):
         # A track is found when one segment of its frame was fitted to at
@@ -678,6 +722,8 @@ def write_report(path, checker, build, verdict):
         f"fit_worst_intercept_lsb: {checker.fit_worst_intercept:.3f}",
         f"fit_worst_lsb: {worst:.3f}",
         f"fit_outside_1_lsb: {checker.fit_outside}",
+        f"fit_other_coefficients: {checker.fit_other_coefficients}",
+        f"fit_other_worst_lsb: {checker.fit_other_worst:.3f}",
         f"result: {verdict}",
     ]
     with open(path, "w", encoding="ascii") as handle:
@@ -735,7 +781,11 @@ def main():
     worst = max(checker.fit_worst_slope, checker.fit_worst_intercept)
     print(f"check: fit: {checker.fit_segments} segments, worst slope {checker.fit_worst_slope:.3f} LSB, "
           f"worst intercept {checker.fit_worst_intercept:.3f} LSB, {checker.fit_degenerate} with one z, "
-          f"{checker.fit_saturated} saturated, {checker.fit_skipped} not predictable")
+          f"{checker.fit_saturated} saturated, {checker.fit_skipped} not predictable, "
+          f"{checker.fit_other_coefficients} with coefficients not computed from Z_POS")
+    if checker.fit_other_coefficients:
+        print(f"check: fit: {checker.fit_other_coefficients} segments judged against their stored "
+              f"coefficients in floating point, worst {checker.fit_other_worst:.3f} LSB")
     if checker.fit_mask_mismatches:
         checker.fail(f"{checker.fit_mask_mismatches} segments use hits other than the road choice")
     if "fit" in log.options:
@@ -744,6 +794,9 @@ def main():
         elif checker.fit_outside:
             checker.fail(f"fit: {checker.fit_outside} segments beyond {FIT_TOLERANCE:g} LSB, "
                          f"worst {worst:.3f} LSB")
+        if checker.fit_other_outside:
+            checker.fail(f"fit: {checker.fit_other_outside} segments beyond {FIT_TOLERANCE:g} LSB "
+                         f"of their stored coefficients, worst {checker.fit_other_worst:.3f} LSB")
 
     # Judge the efficiency
     percent = efficiency_percent(checker)
