@@ -187,6 +187,7 @@ module msf_epoch_port_checker #(
     input [                     `MSF_SEQ_W-1:0] seq,
     input [`MSF_HIST_DEPTH*`MSF_HIST_ENTRY_W-1:0] history,
     input [                  `MSF_HB_BANKS-1:0] xing_bank,
+    input                                       mask_rd_valid,
     input                                       mask_rd_bank,
     input                                       mask_rd_layer_bit,
     input [                        STRIP_W-1:0] mask_rd_strip,
@@ -204,11 +205,11 @@ module msf_epoch_port_checker #(
   bit               wait_valid[1:READ_WINDOW];
   bit               wait_layer[1:READ_WINDOW];
   bit [STRIP_W-1:0] wait_strip[1:READ_WINDOW];
-  bit               wait_bank [1:READ_WINDOW];
+  bit [        7:0] wait_xing [1:READ_WINDOW];
   int               reads_checked = 0;
   int               reads_missing = 0;
 
-  // Find the crossing of a transferred hit and the bank its mask read must use
+  // Find the crossing of a transferred hit
   always @(posedge clk) begin
     int lateness;
     bit [15:0] entry;
@@ -222,7 +223,7 @@ module msf_epoch_port_checker #(
         wait_valid[age] = wait_valid[age-1];
         wait_layer[age] = wait_layer[age-1];
         wait_strip[age] = wait_strip[age-1];
-        wait_bank[age]  = wait_bank[age-1];
+        wait_xing[age]  = wait_xing[age-1];
       end
       wait_valid[1] = 0;
       if (s_hit_valid && s_hit_ready) begin
@@ -237,27 +238,26 @@ module msf_epoch_port_checker #(
           wait_valid[1] = 1;
           wait_layer[1] = s_hit_layer;
           wait_strip[1] = s_hit_strip;
-          wait_bank[1] = xing_bank[crossing[3:0]];
+          wait_xing[1] = crossing;
         end
       end
     end
   end
 
-  // The bank check of mask reads fails at epoch switches and is open, so it
-  // runs only with +epoch_mask_reads until the case is settled.
-  bit check_mask_reads;
-  initial check_mask_reads = $test$plusargs("epoch_mask_reads");
-
-  // Match the mask read of each waiting hit, oldest first
+  // Match the mask read of each waiting hit, oldest first. The bank entry of a
+  // crossing is written at the end of its phase 0, so it is looked up at the read
+  // and not in the transfer cycle.
   always @(negedge clk) begin
-    if (!rst) begin
+    bit expected;
+    if (!rst && mask_rd_valid) begin
       for (int age = READ_WINDOW; age >= 1; age--) begin
         if (wait_valid[age] && mask_rd_layer_bit == wait_layer[age] &&
             mask_rd_strip == wait_strip[age]) begin
           reads_checked++;
-          if (check_mask_reads && mask_rd_bank != wait_bank[age]) begin
-            $error("epoch: mask of strip %0d read from bank %0d, crossing has bank %0d",
-                   wait_strip[age], mask_rd_bank, wait_bank[age]);
+          expected = xing_bank[wait_xing[age][3:0]];
+          if (mask_rd_bank != expected) begin
+            $error("epoch: mask of strip %0d of crossing %0d read from bank %0d, expected %0d",
+                   wait_strip[age], wait_xing[age], mask_rd_bank, expected);
           end
           wait_valid[age] = 0;
           break;
@@ -318,6 +318,7 @@ bind msf_intake_port msf_epoch_port_checker #(
     .seq(seq),
     .history(history),
     .xing_bank(xing_bank),
+    .mask_rd_valid(request_valid_reg),
     .mask_rd_bank(mask_rd_bank),
     .mask_rd_layer_bit(mask_rd_layer[0]),
     .mask_rd_strip(mask_rd_strip),
