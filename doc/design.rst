@@ -160,6 +160,11 @@ so a word with a double error stays detectable in both banks. Only one
 register access is in progress at a time: a read finishes with
 ``reg_rd_done`` before the next access starts.
 
+An accepted apply is armed until its ``apply_load`` in phase 8 of the next
+crossing. Note that ``apply_receive`` comes one cycle after the command's
+transfer, so one seen in phase 0 was received in phase 8 of the crossing
+before. It is armed at once, because its load follows in the same crossing.
+
 A byte write to a mask word or an offset decodes the stored word, merges the
 byte and writes the encoded result in the same cycle. A register read decodes
 the word it reads.
@@ -177,7 +182,8 @@ Signal                     Dir  W                      Meaning
 ``reg_rd_data``            out  8                      read data
 ``reg_rd_done``            out  1                      read data valid, within 8 cycles of the
                                                        request
-``apply_receive``          in   1                      an apply is received (refusal is judged here)
+``apply_receive``          in   1                      an apply was received in the cycle before
+                                                       (refusal is judged here)
 ``apply_load``             in   1                      high in phase 8: next crossing is S
 ``resync_load``            in   1                      high in phase 8: a resync acts next crossing
 ``apply_accepted_valid``   out  1                      counts ``APPLIES``

@@ -9,7 +9,8 @@ exists yet.
 
 DR-1 to DR-12 came from the first review of the plan. DR-13 to DR-18 came from
 a second reading of the plan against the requirements, and were settled in the
-interface specification and the design before the units were written.
+interface specification and the design before the units were written. DR-19
+was found by a failing top-level test after the units were written.
 
 .. list-table::
    :header-rows: 1
@@ -177,3 +178,13 @@ interface specification and the design before the units were written.
      - Hits carry the 3-bit count of crossing resets and the history matches
        BCID and count together, which is unique over eight crossings.
      - ``bcr_move``, in both builds.
+   * - DR-19
+     - An apply transferred in phase 8 of k reaches the configuration unit in
+       phase 0 of k + 1. Taken as received in k + 1, it is armed only after
+       its load in phase 8 of k + 1 has passed, so the epoch never switches
+       and every later apply is refused.
+     - serious
+     - An apply seen in phase 0 belongs to the crossing before and is armed
+       at once.
+     - ``epoch_double`` (an apply sent in phase 8, then one inside its copy),
+       in both builds.

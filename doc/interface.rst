@@ -591,7 +591,9 @@ former shadow as their live bank with the epoch number incremented. The old
 bank stays in use until the end of crossing S + 13, when the frame of crossing
 S - 1 has left. That is the drain. When the drain ends, the live bank is copied
 into the freed bank, so the new shadow starts equal to the live configuration.
-The copy takes at most 520 cycles, whatever the hit and I2C traffic.
+The copy takes at most 520 cycles, whatever the hit and I2C traffic, and at
+least 2^L cycles (256 in the large build, 16 in the small build), because the
+coefficient sets move one per cycle.
 
 An apply is refused, flagged in ``STATUS`` and counted in ``APPLIES_REFUSED``
 when it is received in any cycle from the cycle in which an earlier apply was

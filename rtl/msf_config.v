@@ -926,10 +926,13 @@ module msf_config #(
   reg [EPOCH_NUM_W-1:0] epoch_next;
   reg epoch_first_next;
 
+  // Arm an apply seen in phase 0 at once. The decoder reports an apply one
+  // cycle after its transfer, so it was received in phase 8 of the crossing
+  // before, and its load comes in phase 8 of this crossing.
   always @(*) begin
     if (xing_start) begin
-      apply_recent_next = apply_accept;
-      apply_armed_next  = apply_recent_reg;
+      apply_recent_next = 1'b0;
+      apply_armed_next  = apply_recent_reg || apply_accept;
     end else begin
       apply_recent_next = apply_recent_reg || apply_accept;
       apply_armed_next  = apply_armed_reg && !apply_load;

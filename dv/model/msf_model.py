@@ -516,6 +516,7 @@ class Schedule:
         live = 0
         drain_end = None
         switch_at = None
+        copy_min_cycles = 1 << build.layers
         while events:
             crossing, _, index, kind, data = heapq.heappop(events)
             if kind == "update":
@@ -557,6 +558,10 @@ class Schedule:
             elif crossing < FIRST_LIVE:
                 self.ignored.append(crossing)
             elif drain_end is not None and crossing < drain_end:
+                self.refused.append(crossing)
+            elif (drain_end is not None and crossing >= drain_end and
+                  XING_CYCLES * (crossing - drain_end) + XING_CYCLES - 1 < copy_min_cycles):
+                # Received before the shortest copy can end
                 self.refused.append(crossing)
             elif (drain_end is not None
                   and XING_CYCLES * crossing <= XING_CYCLES * drain_end + COPY_LIMIT_CYCLES):

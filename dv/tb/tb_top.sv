@@ -1450,8 +1450,8 @@ module tb_top #(
   endtask
 
   // Send an apply by fast command and follow the bank switch and copy in the image
-  task automatic pin_apply(int xing, bit accepted);
-    send_command(xing, random_range(0, 8), CodeApply);
+  task automatic pin_apply(int xing, bit accepted, int phase = -1);
+    send_command(xing, (phase < 0) ? random_range(0, 8) : phase, CodeApply);
     $display("tb: apply sent in crossing %0d, %s", xing, accepted ? "to be accepted" : "to be refused");
     if (!accepted) return;
     fork
@@ -1847,9 +1847,11 @@ module tb_top #(
     load_tables();
   endtask
 
-  // Test: an apply with six crossings in flight and a second apply in its drain
+  // Test: an apply with six crossings in flight, a second apply in its drain, and a later
+  // apply followed by one inside its copy
   task automatic test_epoch_double();
     int apply_xing;
+    int refused;
     start_pin_traffic(1);
     shadow_write(AddrRoadWidth, value_bytes(bank_byte[1-live_bank][AddrRoadWidth] - 8'd16, 1));
     shadow_write(AddrOffset + 2 * (64 * 2 + NUM_SLOPES / 2),
@@ -1864,11 +1866,19 @@ module tb_top #(
     pin_expect(AddrStatus, {8'(StatusLive), 8'h01}, "STATUS read a second time");
     live_expect(AddrRoadWidth, 1, "road width");
 
-    // Apply again after the copy
+    // Apply again after the copy in phase 8, which the configuration unit
+    // sees in the next crossing, then once more inside its own copy
     apply_xing = current_xing() + 2;
-    pin_apply(apply_xing, 1);
+    refused = counter(CntAppliesRefused);
+    pin_apply(apply_xing, 1, XingCycles - 1);
+    pin_apply(apply_xing + CommandDelay + FrameDelay, 0);
     wait_xing(apply_xing + CommandDelay + FrameDelay + CopyXings + 1);
-    pin_expect(AddrStatus, {8'h00, 8'h02}, "STATUS and EPOCH after the third apply");
+    if (counter(CntAppliesRefused) != refused + 1) begin
+      tb_error($sformatf("APPLIES_REFUSED went from %0d to %0d around an apply inside the copy",
+                         refused, counter(CntAppliesRefused)));
+    end
+    pin_expect(AddrStatus, {8'(StatusApplyRefused), 8'h02},
+               "STATUS and EPOCH after an apply in the copy");
     live_expect(AddrRoadWidth, 1, "road width");
     pin_traffic_on = 0;
     finish_traffic();
