@@ -400,12 +400,24 @@ Signal                 Dir  W               Meaning
 =====================  ===  ==============  ==========================================
 
 The queue's marker, sequence and bank fields carry the entry parity above.
-The capture, request and cluster stages hold one hit each and are not voted.
-The voted registers are these.
+The close of a crossing is voted in the capture, request and cluster stages,
+from the timer outputs up to the marker write, because an upset there would
+write a marker of another crossing whose entry parity is valid, or lose one.
+The hit fields of these stages hold one hit each and are not voted. The voted
+registers are these. Each copy x (a, b or c) is reached by backdoor at
+``g_port[p].u_intake_port.<instance>.u_copy_<x>.value_reg`` under ``msf_top``.
 
 =========================  ==============================  ======================================
 Instance                   Width                           Content
 =========================  ==============================  ======================================
+``u_close_capture``        11                              resync in the previous cycle, close,
+                                                           live bit and sequence number of the
+                                                           closing crossing (seven before the
+                                                           current one)
+``u_close_request``        10                              close, marker to be written, sequence
+                                                           number of the closing crossing
+``u_close_build``          10                              close, marker to be written, sequence
+                                                           number of the closing crossing
 ``gen_layer[i].u_open``    ``15 + 2*STRIP_W``              open cluster of layer i: valid,
                                                            crossing, bank, first and last strip,
                                                            width, room for one more strip
@@ -414,6 +426,8 @@ Instance                   Width                           Content
 ``u_queue.u_rd_ptr``       5                               queue read pointer
 ``u_queue.u_level``        6                               queue level
 =========================  ==============================  ======================================
+
+Fields are listed from the most significant end.
 
 msf_merge
 ~~~~~~~~~

@@ -56,6 +56,7 @@ module msf_intake_port #(
   localparam XING_TABLE_W = $clog2(XING_TABLE);
   localparam PORT_LAYERS = 2;
   localparam CLOSE_XINGS = `MSF_CYC_CLOSE / `MSF_XING_CYCLES;
+  localparam [SEQ_W-1:0] CLOSE_DISTANCE = CLOSE_XINGS;
   localparam FIFO_DEPTH = `MSF_FIFO_DEPTH;
   localparam PTR_W = `MSF_FIFO_PTR_W;
   localparam ESTIMATE_W = PTR_W + 2;
@@ -78,8 +79,10 @@ module msf_intake_port #(
 
   // Capture stage
   reg                                   capture_valid_reg;
-  reg                                   capture_discard_reg;
-  reg                                   capture_close_reg;
+  wire                                  capture_discard_reg;
+  wire                                  capture_close_reg;
+  wire                                  capture_live_reg;
+  wire    [                  SEQ_W-1:0] capture_close_seq_reg;
   reg                                   capture_layer_reg;
   reg     [                STRIP_W-1:0] capture_strip_reg;
   reg     [                 PAIR_W-1:0] capture_pair_reg;
@@ -105,9 +108,9 @@ module msf_intake_port #(
 
   // Mask request stage
   reg                                   request_valid_reg;
-  reg                                   request_close_reg;
-  reg                                   request_marker_reg;
-  reg     [                  SEQ_W-1:0] request_close_seq_reg;
+  wire                                  request_close_reg;
+  wire                                  request_marker_reg;
+  wire    [                  SEQ_W-1:0] request_close_seq_reg;
   reg                                   request_layer_reg;
   reg     [                STRIP_W-1:0] request_strip_reg;
   reg     [                  SEQ_W-1:0] request_seq_reg;
@@ -120,9 +123,9 @@ module msf_intake_port #(
 
   // Cluster stage
   reg                                   build_valid_reg;
-  reg                                   build_close_reg;
-  reg                                   build_marker_reg;
-  reg     [                  SEQ_W-1:0] build_close_seq_reg;
+  wire                                  build_close_reg;
+  wire                                  build_marker_reg;
+  wire    [                  SEQ_W-1:0] build_close_seq_reg;
   reg                                   build_layer_reg;
   reg     [                STRIP_W-1:0] build_strip_reg;
   reg     [                STRIP_W-1:0] build_prev_strip_reg;
@@ -148,7 +151,16 @@ module msf_intake_port #(
   wire                                  live_next;
   wire    [             ESTIMATE_W-1:0] fill_estimate;
 
+  // Close path
+  wire    [                  SEQ_W-1:0] close_seq_next;
+  wire                                  request_drop;
+  wire                                  request_close_next;
+  wire                                  request_marker_next;
+  wire                                  build_close_next;
+  wire                                  build_marker_next;
+
   // Voting
+  wire    [                        2:0] close_mismatch;
   wire    [            PORT_LAYERS-1:0] open_mismatch;
   wire                                  queue_mismatch;
   wire                                  ready_mismatch;
@@ -171,15 +183,31 @@ module msf_intake_port #(
   // Capture the hit with the history of its transfer cycle
   always @(posedge clk) begin
     if (rst) begin
-      capture_valid_reg   <= 1'b0;
-      capture_discard_reg <= 1'b0;
-      capture_close_reg   <= 1'b0;
+      capture_valid_reg <= 1'b0;
     end else begin
-      capture_valid_reg   <= transfer;
-      capture_discard_reg <= resync_load;
-      capture_close_reg   <= xing_start && !init_busy;
+      capture_valid_reg <= transfer;
     end
   end
+
+  // Vote the close, its crossing and the resync along the pipeline. An upset
+  // there would write a marker for the wrong crossing with valid entry parity.
+  assign close_seq_next = seq - CLOSE_DISTANCE;
+
+  msf_tmr_reg #(
+      .WIDTH(3 + SEQ_W)
+  ) u_close_capture (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (1'b1),
+      .d       ({
+        resync_load,
+        xing_start && !init_busy,
+        history[CLOSE_XINGS*HIST_ENTRY_W+HIST_VALID_BIT],
+        close_seq_next
+      }),
+      .q       ({capture_discard_reg, capture_close_reg, capture_live_reg, capture_close_seq_reg}),
+      .mismatch(close_mismatch[0])
+  );
 
   always @(posedge clk) begin
     capture_layer_reg   <= s_hit_layer;
@@ -227,31 +255,39 @@ module msf_intake_port #(
   always @(posedge clk) begin
     if (rst) begin
       request_valid_reg  <= 1'b0;
-      request_close_reg  <= 1'b0;
-      request_marker_reg <= 1'b0;
       late_valid_reg     <= 1'b0;
       late_seq_reg       <= {SEQ_W{1'b0}};
       oow_valid_reg      <= 1'b0;
     end else begin
       request_valid_reg  <= capture_valid_reg && accept;
-      request_close_reg  <= capture_close_reg;
-      request_marker_reg <= capture_close_reg && candidate_live[CLOSE_XINGS];
       late_valid_reg     <= capture_valid_reg && late;
       late_seq_reg       <= candidate_seq[LATE_INDEX*SEQ_W+:SEQ_W];
       oow_valid_reg      <= capture_valid_reg && !accept && !late;
 
       // Hits transferred before the resync are still classified and counted,
       // but an accepted one is removed.
-      if (resync_load || capture_discard_reg) begin
-        request_valid_reg  <= 1'b0;
-        request_close_reg  <= 1'b0;
-        request_marker_reg <= 1'b0;
+      if (request_drop) begin
+        request_valid_reg <= 1'b0;
       end
     end
   end
 
+  assign request_drop = resync_load || capture_discard_reg;
+  assign request_close_next = capture_close_reg && !request_drop;
+  assign request_marker_next = capture_close_reg && capture_live_reg && !request_drop;
+
+  msf_tmr_reg #(
+      .WIDTH(2 + SEQ_W)
+  ) u_close_request (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (1'b1),
+      .d       ({request_close_next, request_marker_next, capture_close_seq_reg}),
+      .q       ({request_close_reg, request_marker_reg, request_close_seq_reg}),
+      .mismatch(close_mismatch[1])
+  );
+
   always @(posedge clk) begin
-    request_close_seq_reg <= candidate_seq[CLOSE_XINGS*SEQ_W+:SEQ_W];
     request_layer_reg     <= capture_layer_reg;
     request_strip_reg     <= capture_strip_reg;
     request_seq_reg       <= select_seq;
@@ -266,18 +302,27 @@ module msf_intake_port #(
   // Wait for the mask bit
   always @(posedge clk) begin
     if (rst) begin
-      build_valid_reg  <= 1'b0;
-      build_close_reg  <= 1'b0;
-      build_marker_reg <= 1'b0;
+      build_valid_reg <= 1'b0;
     end else begin
-      build_valid_reg  <= request_valid_reg && !resync_load;
-      build_close_reg  <= request_close_reg && !resync_load;
-      build_marker_reg <= request_marker_reg && !resync_load;
+      build_valid_reg <= request_valid_reg && !resync_load;
     end
   end
 
+  assign build_close_next = request_close_reg && !resync_load;
+  assign build_marker_next = request_marker_reg && !resync_load;
+
+  msf_tmr_reg #(
+      .WIDTH(2 + SEQ_W)
+  ) u_close_build (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (1'b1),
+      .d       ({build_close_next, build_marker_next, request_close_seq_reg}),
+      .q       ({build_close_reg, build_marker_reg, build_close_seq_reg}),
+      .mismatch(close_mismatch[2])
+  );
+
   always @(posedge clk) begin
-    build_close_seq_reg  <= request_close_seq_reg;
     build_layer_reg      <= request_layer_reg;
     build_strip_reg      <= request_strip_reg;
     build_prev_strip_reg <= request_strip_reg - 1'b1;
@@ -453,7 +498,8 @@ module msf_intake_port #(
     end else begin
       table_err_valid_reg <= build_valid_reg && mask_rd_err && !resync_load;
       table_err_seq_reg   <= build_seq_reg;
-      vote_mismatch_reg   <= (|open_mismatch) || queue_mismatch || ready_mismatch;
+      vote_mismatch_reg   <= (|close_mismatch) || (|open_mismatch) || queue_mismatch ||
+          ready_mismatch;
     end
   end
 

@@ -42,7 +42,7 @@ The test command is `.ci/run`. It runs these targets:
 | `make lint` | Verilator `-Wall` and slang on both builds, and a C syntax check of `sw/msf_regs.h` |
 | `make test` | model self-test, unit tests, top-level tests of both builds |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
-| `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (25 rows, 2 proved equivalent, 1 waived) |
+| `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (24 rows, 2 proved equivalent, 1 waived) |
 
 Longer runs are `make loss` and `make efficiency`. `make synth` synthesizes
 the large build on ASAP7 through the OpenROAD flow (`FLOW_HOME` must point at
@@ -160,9 +160,10 @@ reports them without failing. Nothing here fails CI.
   has no input register, both untimed.
 - The merge's output register (cluster crossing and bank) is neither voted
   nor parity-checked, so an upset there can move one cluster into another
-  crossing. The intake's close-marker crossing fields before the entry
-  parity are also unprotected.
-- Five planted-fault rows (M03, M06, M11, M12, M13) left the table because
+  crossing. The intake's capture, request and cluster stages vote the close
+  path but not the hit's own crossing, bank or BCID history copy, so an upset
+  there can move one accepted hit into another crossing of its window.
+- Six planted-fault rows (M02, M03, M06, M11, M12, M13) left the table because
   voting rewrote their lines. No replacement rows have been drawn, and the
   new command, watchdog and I2C units have none. Planted-fault runs build
   with `SIM_OPT=-O0`, because each builds a full testbench.
