@@ -92,7 +92,6 @@ TOP_KNOWN_FAILING := \
   large:upsets:1 small:upsets:1 \
   large:dr5_upsets:1 small:dr5_upsets:1 \
   small:loss:1 \
-  large:epoch_double:1 large:epoch_rewrite:1 \
   large:regs:1 small:regs:1
 TOP_CI_TESTS := $(filter-out $(TOP_KNOWN_FAILING),$(TOP_TESTS))
 

@@ -131,24 +131,9 @@ reports them without failing. Nothing here fails CI.
     mean 6, so this is the port bandwidth of the small build at that
     occupancy. The large build passes the same run with shadow writes
     through I2C active.
-  - `epoch_double` in the large build: after the refused second apply, a
-    third apply through the command port was not taken (`STATUS` reads 0x01
-    and `EPOCH` 1 where 0x00 and 2 were expected). The small build passes.
-    Whether the third apply lands inside the bank copy of the large build,
-    which takes up to 465 cycles, was not settled.
-  - `epoch_rewrite` in the large build: frames match the model, but the
-    fit-accuracy check finds 1,667 segments more than 1 LSB from NumPy (worst
-    5.7 LSB) after the shadow rewrites take effect. The small build passes.
-    Whether the rewritten coefficients still describe the layer positions
-    the check fits with was not settled.
   - `regs` (both builds) sends its register traffic at 100 kHz, 400 kHz and
     1 MHz and did not finish within the time it was given here (more than 12
     minutes per build), so its outcome is not known.
-- The epoch checker's bank check of strip-mask reads fails at epoch switches
-  (a strip read from the other bank around the first crossing of an epoch).
-  It is left out of every run unless `+epoch_mask_reads` is given, because it
-  was not settled whether the intake or the checker's matching of reads to
-  hits is wrong. Its other checks run in every top-level test.
 - The full `make loss` and `make efficiency` runs were not repeated after the
   front-end model changed to deadline order and the loss run became strict
   about late drops. The figures in Results come from the earlier model.
