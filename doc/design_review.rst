@@ -185,6 +185,6 @@ was found by a failing top-level test after the units were written.
        and every later apply is refused.
      - serious
      - An apply seen in phase 0 belongs to the crossing before and is armed
-       at once.
+       at once. An armed apply stays armed until its load.
      - ``epoch_double`` (an apply sent in phase 8, then one inside its copy),
        in both builds.

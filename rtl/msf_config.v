@@ -932,7 +932,7 @@ module msf_config #(
   always @(*) begin
     if (xing_start) begin
       apply_recent_next = 1'b0;
-      apply_armed_next  = apply_recent_reg || apply_accept;
+      apply_armed_next  = apply_armed_reg || apply_recent_reg || apply_accept;
     end else begin
       apply_recent_next = apply_recent_reg || apply_accept;
       apply_armed_next  = apply_armed_reg && !apply_load;
