@@ -162,6 +162,11 @@ so a word with a double error stays detectable in both banks. Only one
 register access is in progress at a time: a read finishes with
 ``reg_rd_done`` before the next access starts.
 
+An accepted apply is armed until its ``apply_load`` in phase 8 of the next
+crossing. Note that ``apply_receive`` comes one cycle after the command's
+transfer, so one seen in phase 0 was received in phase 8 of the crossing
+before. It is armed at once, because its load follows in the same crossing.
+
 A byte write to a mask word or an offset decodes the stored word, merges the
 byte and writes the encoded result in the same cycle. A register read decodes
 the word it reads.
@@ -179,7 +184,8 @@ Signal                     Dir  W                      Meaning
 ``reg_rd_data``            out  8                      read data
 ``reg_rd_done``            out  1                      read data valid, within 8 cycles of the
                                                        request
-``apply_receive``          in   1                      an apply is received (refusal is judged here)
+``apply_receive``          in   1                      an apply was received in the cycle before
+                                                       (refusal is judged here)
 ``apply_load``             in   1                      high in phase 8: next crossing is S
 ``resync_load``            in   1                      high in phase 8: a resync acts next crossing
 ``apply_accepted_valid``   out  1                      counts ``APPLIES``
@@ -407,12 +413,24 @@ Signal                 Dir  W               Meaning
 =====================  ===  ==============  ==========================================
 
 The queue's marker, sequence and bank fields carry the entry parity above.
-The capture, request and cluster stages hold one hit each and are not voted.
-The voted registers are these.
+The close of a crossing is voted in the capture, request and cluster stages,
+from the timer outputs up to the marker write, because an upset there would
+write a marker of another crossing whose entry parity is valid, or lose one.
+The hit fields of these stages hold one hit each and are not voted. The voted
+registers are these. Each copy x (a, b or c) is reached by backdoor at
+``g_port[p].u_intake_port.<instance>.u_copy_<x>.value_reg`` under ``msf_top``.
 
 =========================  ==============================  ======================================
 Instance                   Width                           Content
 =========================  ==============================  ======================================
+``u_close_capture``        11                              resync in the previous cycle, close,
+                                                           live bit and sequence number of the
+                                                           closing crossing (seven before the
+                                                           current one)
+``u_close_request``        10                              close, marker to be written, sequence
+                                                           number of the closing crossing
+``u_close_build``          10                              close, marker to be written, sequence
+                                                           number of the closing crossing
 ``gen_layer[i].u_open``    ``15 + 2*STRIP_W``              open cluster of layer i: valid,
                                                            crossing, bank, first and last strip,
                                                            width, room for one more strip
@@ -421,6 +439,8 @@ Instance                   Width                           Content
 ``u_queue.u_rd_ptr``       5                               queue read pointer
 ``u_queue.u_level``        6                               queue level
 =========================  ==============================  ======================================
+
+Fields are listed from the most significant end.
 
 msf_merge
 ~~~~~~~~~

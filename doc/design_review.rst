@@ -11,7 +11,7 @@ DR-1 to DR-12 came from the first review of the plan. DR-13 to DR-18 came from
 a second reading of the plan against the requirements, and were settled in the
 interface specification and the design before the units were written.
 DR-19 to DR-22 were found in the merge and the voter after they were written,
-and were fixed there.
+and were fixed there. DR-23 was found by a failing top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -225,3 +225,13 @@ and were fixed there.
        cycles and votes never lose a cycle.
      - Voter unit test (offers and writes at the fixed latency). Timing has not
        been measured, because ``make synth`` has not run on this RTL.
+   * - DR-23
+     - An apply transferred in phase 8 of k reaches the configuration unit in
+       phase 0 of k + 1. Taken as received in k + 1, it is armed only after
+       its load in phase 8 of k + 1 has passed, so the epoch never switches
+       and every later apply is refused.
+     - serious
+     - An apply seen in phase 0 belongs to the crossing before and is armed
+       at once. An armed apply stays armed until its load.
+     - ``epoch_double`` (an apply sent in phase 8, then one inside its copy),
+       in both builds.

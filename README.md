@@ -42,7 +42,7 @@ The test command is `.ci/run`. It runs these targets:
 | `make lint` | Verilator `-Wall` and slang on both builds, and a C syntax check of `sw/msf_regs.h` |
 | `make test` | model self-test, unit tests, top-level tests of both builds |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
-| `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (35 rows, 1 proved equivalent, 3 waived) |
+| `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (34 rows, 1 proved equivalent, 3 waived) |
 
 Longer runs are `make loss` and `make efficiency`. `make synth` synthesizes
 the large build on ASAP7 through the OpenROAD flow (`FLOW_HOME` must point at
@@ -142,36 +142,21 @@ reports them without failing. Nothing here fails CI.
     mean 6, so this is the port bandwidth of the small build at that
     occupancy. The large build passes the same run with shadow writes
     through I2C active.
-  - `epoch_double` in the large build: after the refused second apply, a
-    third apply through the command port was not taken (`STATUS` reads 0x01
-    and `EPOCH` 1 where 0x00 and 2 were expected). The small build passes.
-    Whether the third apply lands inside the bank copy of the large build,
-    which takes up to 465 cycles, was not settled.
-  - `epoch_rewrite` in the large build: frames match the model, but the
-    fit-accuracy check finds 1,667 segments more than 1 LSB from NumPy (worst
-    5.7 LSB) after the shadow rewrites take effect. The small build passes.
-    Whether the rewritten coefficients still describe the layer positions
-    the check fits with was not settled.
   - `regs` (both builds) sends its register traffic at 100 kHz, 400 kHz and
     1 MHz and did not finish within the time it was given here (more than 12
     minutes per build), so its outcome is not known.
-- The epoch checker's bank check of strip-mask reads fails at epoch switches
-  (a strip read from the other bank around the first crossing of an epoch).
-  It is left out of every run unless `+epoch_mask_reads` is given, because it
-  was not settled whether the intake or the checker's matching of reads to
-  hits is wrong. Its other checks run in every top-level test.
 - The full `make loss` and `make efficiency` runs were not repeated after the
   front-end model changed to deadline order and the loss run became strict
   about late drops. The figures in Results come from the earlier model.
 - Synthesis (`make synth`) ran on the RTL before voting, SECDED and the
   command, I2C and watchdog units were added. It has not been repeated, so
   the flop count, the three-flops-per-voted-bit check and timing of the new
-  logic are not measured. The fast-command decoder has no input register,
-  and the voter lane's split of the offset decode and the subtract into two
-  stages is not timed either.
-- The intake's close-marker crossing fields before the entry parity are
-  unprotected.
-- Five planted-fault rows (M03, M06, M11, M12, M13) left the table because
+  logic are not measured. The voter lane's split of the offset decode and
+  the subtract into two stages is not timed either.
+- The intake's capture, request and cluster stages vote the close path but
+  not the hit's own crossing, bank or BCID history copy, so an upset there
+  can move one accepted hit into another crossing of its window.
+- Six planted-fault rows (M02, M03, M06, M11, M12, M13) left the table because
   voting rewrote their lines. No replacement rows have been drawn. Planted-fault
   runs build with `SIM_OPT=-O0`, because each builds a full testbench.
 - The fast-command decoder, I2C target and watchdog have four planted-fault
@@ -181,14 +166,6 @@ reports them without failing. Nothing here fails CI.
   was proved by eqy or mcy, because each rests on a register state that an
   eqy partition does not see, so the table holds three waivers where the
   requirements allow two.
-- An apply transferred in phase 8 of crossing k reaches `msf_config` in
-  phase 0 of k + 1, which books it to k + 1. It then misses its load in phase
-  8 of k + 1 and stays armed, so the epoch does not switch and every later
-  apply is refused. This is the third apply of `epoch_double` in the large
-  build and the apply of `regs` in the large build (both sent in phase 8).
-  The decoder raises `apply_receive` one cycle after the transfer, so
-  `msf_config` would have to book a receipt in phase 0 to the previous
-  crossing.
 - The I2C target has no upset-injection test of its own.
 - The voter takes one vote cycle in four once its sweep credit reaches its
   limit, so sustained traffic above three clusters in four cycles for more
