@@ -28,9 +28,10 @@ interface specification and the design before the units were written.
      - A stall is a crossing with no close by its deadline plus a margin, or a
        frame slot without a frame. The watchdog is held off after reset,
        initialization and resync.
-     - ``watchdog_burst`` (the burst with the watchdog on, no resync) and the
-       fast-command unit test (detection and hold-off). ``watchdog_stall``
-       fails today (README, Known issues).
+     - ``watchdog_burst`` (the burst with the watchdog on, no resync),
+       ``watchdog_stall`` (a fit result lost in the framer, exactly one
+       watchdog resync) and the fast-command unit test (detection and
+       hold-off).
    * - DR-2
      - With a 4-bit tag a bank meets the same tag after 1,152 cycles. A sweep
        that visits a word only every 1,152 cycles lets crossing k + 128 add

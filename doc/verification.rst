@@ -66,14 +66,15 @@ Record                                                     Written when
 ``K <xing> <phase> <codeword>``                            a fast command is transferred in crossing xing
                                                            (phase decimal, codeword hexadecimal)
 ``P <xing> <phase>``                                       ``cal_pulse`` is high in crossing xing
-``W <xing>``                                               the testbench withholds the fit result of crossing
-                                                           xing from the framer
+``W <xing>``                                               the testbench clears the fit result of crossing
+                                                           xing in the framer before its frame is built
 ``U <xing> <bank> <offset> <byte>``                        a bank byte is deposited in crossing xing
 ``S <xing> <phase> <address> <byte>``                      a register byte written over I2C is acknowledged;
                                                            xing and phase (decimal) are those of the ninth
                                                            SCL rising edge of the byte
-``Q <xing> <phase> <address> <byte>``                      a register byte is read over I2C, with the value
-                                                           seen, at the ninth SCL rising edge of the byte
+``Q <xing> <phase> <address> <byte> <khz>``                a register byte is read over I2C, with the value
+                                                           seen, at the ninth SCL rising edge of the byte,
+                                                           and the SCL frequency (decimal)
 ``N <index> <value>``                                      a counter value at the end of the run (index in
                                                            hexadecimal)
 ``C <option>``                                             a check option of the test: ``noframes``
@@ -83,8 +84,8 @@ Record                                                     Written when
 The model decodes the ``K`` records as the decoder must. It takes from them the
 crossing resets (BCID and BCR count of every crossing), orbit marks,
 calibration pulses, resyncs and applies, and adds to the applies the crossings
-of the ``A`` records. A withheld fit result makes a frame without segments and,
-with ``WATCHDOG`` above zero, a watchdog resync 16 crossings later. The model
+of the ``A`` records. A fit result cleared in the framer makes a frame without segments
+and, with ``WATCHDOG`` above zero, a watchdog resync 16 crossings later. The model
 takes the bank and epoch of every crossing from the applies and the ``U``
 records. The ``epoch`` test forces the apply inputs of ``msf_config``
 instead of sending the command, and it deposits bytes only into the shadow
@@ -99,11 +100,20 @@ specification commits a write within a few cycles of the ninth SCL rising edge,
 and the model takes that as at most 64 cycles. A write whose window holds the
 first crossing of an epoch fails the check, so tests keep writes away from it.
 The model does not follow an accepted change of ``ORBIT_LENGTH`` and fails the
-check on one. Of the ``Q`` records it compares ``ID``, ``BUILD`` and, away from
-an epoch switch, ``EPOCH``. The testbench itself compares every other byte it
-reads with the values it wrote and the reset values. Tests that read the
-counters through the pins log those values as the ``N`` records and check the
-vote counters and ``I2C_TIMEOUTS`` themselves.
+check on one.
+
+The model also predicts every ``Q`` record from its own register file: both
+banks, the global registers with their staging and refusals, the ``STATUS``
+flags and their clearing by a read, ``EPOCH``, unused addresses and the capture
+of multi-byte registers. A byte is fetched between 11 and 8 SCL periods before
+its record, so a read of a bank, ``STATUS`` or ``EPOCH`` whose fetch window
+holds an epoch switch, a copy or a refused apply is reported and not compared.
+A counter byte is compared with the counter's ``N`` record, so tests read
+counters only after their traffic has ended. Reads that the model cannot
+predict (a byte of a multi-byte register read without its capture, the vote
+counters and ``I2C_TIMEOUTS``) are counted in the check log. The testbench
+compares every byte it reads with its own image as well, and checks the vote
+counters and ``I2C_TIMEOUTS`` itself.
 
 Hits transferred in the crossing before a resync may be flushed before they are
 counted, so the checker accepts ``LATE_HITS`` and ``OUT_OF_WINDOW_HITS`` in a
@@ -148,29 +158,32 @@ Resyncs in mid-traffic, one inside the          ``resync``, both builds
 alignment frames of another, late hits of
 discarded crossings, a calibration pulse
 pending across the resync
-End-of-window bursts with the watchdog on and   ``watchdog_burst``
+End-of-window bursts with the watchdog on and   ``watchdog_burst``, both builds
 no resync (DR-1)
-A withheld fit result and exactly one watchdog  ``watchdog_stall``, both builds
-resync (DR-1)
+A fit result lost in the framer and exactly    ``watchdog_stall``, both builds
+one watchdog resync, recovery after it (DR-1)
 Calibration pulses after a delay, answered by   ``calibration``, both builds (delay 5 large, 0
 the front end, a second one while pending       small)
 Apply, resync in its drain, accepted apply      ``epoch_resync``, both builds
 (DR-8)
-Every register class through the pins:          ``regs``, both builds
-reset values, refused and staged orbit
-lengths, staged ``BCR_VALUE``, read-only and
-unused addresses, a sample of every table in
-the shadow and after an apply in the live
-range, read capture, increment across table
-and range boundaries, wrap, current-address
-reads, a wrong target address, 100 kHz,
-400 kHz and glitches, counters through the
-pins
+Every register class through the pins, mostly  ``regs``, both builds
+at 1 MHz: refused and staged orbit lengths,
+staged ``BCR_VALUE``, read-only and unused
+addresses, a sample of every table in the
+shadow, after an apply in the live range and
+in the copied shadow, read capture, increment
+across range boundaries, wrap,
+current-address reads, a wrong target
+address, a write and a read at 400 kHz, a
+read at 100 kHz, glitches, a stalled read
+returned to idle by the timeout, counters
+through the pins
 Reset alone, reset values through the pins      ``reset_alone``, both builds
 Reset with hits in flight, in a held I2C        ``reset_ports``, both builds
 write, with a calibration pending and while
-the target drives SDA; hit, I2C start and
-fast command in the first cycles after reset,
+the target drives SDA; a waiting hit and a
+fast command in the first cycle after every
+reset, an I2C start in that cycle after one,
 an address acknowledge due in initialization,
 commands in initialization; normal operation
 after

@@ -28,9 +28,7 @@ FCMD_CORRECTED = 16
 FCMD_DROPPED = 17
 ORBITS = 18
 ORBIT_ERRORS = 19
-BUILD_REGISTER = 0x8002
-EPOCH_REGISTER = 0x8011
-READ_WINDOW_XINGS = 400
+I2C_MAX_KHZ = 1000
 COMMAND_COUNTERS = (RESYNCS, WATCHDOG_RESYNCS, FCMD_CORRECTED, FCMD_DROPPED, ORBITS, ORBIT_ERRORS)
 
 
@@ -140,11 +138,16 @@ def parse_log(path, build):
                     current.withheld.append(int(fields[1]))
                 elif tag == "E" and len(fields) == 2:
                     current.upsets.add(int(fields[1]))
-                elif tag in ("S", "Q") and len(fields) == 5:
+                elif tag in ("S", "Q") and len(fields) == 5 or tag == "Q" and len(fields) == 6:
                     access = (int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4], 16))
                     if not 0 <= access[1] < msf.XING_CYCLES or not 0 <= access[2] <= 0xFFFF \
                             or not 0 <= access[3] <= 0xFF:
                         raise LogError("register access field out of range")
+                    if len(fields) == 6:
+                        khz = int(fields[5])
+                        if not 0 < khz <= I2C_MAX_KHZ:
+                            raise LogError("bus speed out of range")
+                        access += (khz,)
                     (current.stores if tag == "S" else current.reads).append(access)
                 elif tag == "U" and len(fields) == 5:
                     bank = int(fields[2], 16)
@@ -222,6 +225,8 @@ class Checker:
         self.fit_skipped = 0
         self.late_hits = 0
         self.out_of_window_hits = 0
+        self.reads_compared = 0
+        self.read_mismatches = 0
 
     def fail(self, reason):
         self.failures.append(reason)
@@ -426,7 +431,7 @@ class Checker:
 
     def start_schedule(self, model, run, index):
         schedule = model.start_run(run.applies, run.updates, run.transfers, run.withheld,
-                                   run.stores)
+                                   run.stores, run.reads)
         if run.stores or run.reads:
             print(f"check: run {index}: {len(run.stores)} register bytes written, "
                   f"{schedule.posted} of them held through a drain, {len(run.reads)} read")
@@ -459,7 +464,7 @@ class Checker:
             print(f"check: run {index}: calibration acting in crossing {acting} dropped, "
                   "a pulse is pending")
         for crossing in run.withheld:
-            print(f"check: run {index}: fit result of crossing {crossing} withheld")
+            print(f"check: run {index}: fit result of crossing {crossing} lost before its frame")
         for resync in model.resyncs:
             source = []
             if resync in model.command_resyncs:
@@ -486,29 +491,34 @@ class Checker:
             print(f"check: run {index}: calibration pulses in crossings {seen} as expected")
 
     def check_reads(self, model, run, index):
-        """Compare register reads whose value the model knows at the time of the read."""
-        schedule = model.schedule
+        """Compare every register read with the model's register file at its fetch."""
         compared = 0
-        for crossing, _, address, value in run.reads:
-            # A byte is fetched up to one byte time before its record at 100 kHz
-            window = range(max(crossing - READ_WINDOW_XINGS, 0), crossing + 1)
-            settled = all(schedule.epoch_of(number) is schedule.epoch_of(crossing) for number in
-                          (window.start, window.stop - 1))
-            epoch = schedule.epoch_of(crossing)
-            if address in (msf.GLOBAL_BASE, msf.GLOBAL_BASE + 1):
-                expected = msf.GLOBAL_RESET[address]
-            elif address == BUILD_REGISTER:
-                expected = 0 if self.build.name == "large" else 1
-            elif address == EPOCH_REGISTER and settled:
-                expected = epoch.number & 0xFF
-            else:
+        skipped = {}
+        for read, expected, note in model.schedule.read_results:
+            crossing, phase, address, value = read[:4]
+
+            # Counters read at the end of a run must equal their final records
+            if note == "counter":
+                counter, byte = divmod(address - msf.COUNTER_BASE, 2)
+                if counter in run.counters:
+                    expected = run.counters[counter] >> (8 * byte) & 0xFF
+                    note = "counter against its final record"
+                else:
+                    note = "counter without a final record"
+            if expected is None:
+                skipped[note] = skipped.get(note, 0) + 1
                 continue
             compared += 1
             if value != expected:
-                self.fail(f"run {index}: read of {address:04x} in crossing {crossing} gave "
-                          f"{value:02x}, expected {expected:02x}")
+                self.read_mismatches += 1
+                self.fail(f"run {index}: read of {address:04x} ({note}) in crossing {crossing} "
+                          f"phase {phase} gave {value:02x}, expected {expected:02x}")
+        self.reads_compared += compared
         if run.reads:
-            print(f"check: run {index}: {compared} register reads compared with the model")
+            print(f"check: run {index}: {compared} of {len(run.reads)} register reads compared "
+                  "with the model")
+        for note, count in sorted(skipped.items()):
+            print(f"check: run {index}: {count} reads not compared ({note})")
 
     def check_epoch_changes(self, model, run, index, intake, results):
         """Report how many frames of each new epoch the switch changed."""
@@ -667,6 +677,8 @@ def write_report(path, checker, build, verdict):
         f"hitbuf_unpredictable: {checker.unpredictable}",
         f"latency_crossings: {msf.LATENCY}",
         f"counters_compared: {checker.counters_compared}",
+        f"reads_compared: {checker.reads_compared}",
+        f"read_mismatches: {checker.read_mismatches}",
         f"counter_mismatches: {checker.counter_mismatches}",
         f"late_hits: {checker.late_hits}",
         f"out_of_window_hits: {checker.out_of_window_hits}",
@@ -757,7 +769,8 @@ def main():
             checker.fail(f"efficiency {percent:.2f}% below {EFFICIENCY_TARGET:g}%")
 
     print(f"check: {checker.frames_compared} frames compared, {checker.frames_checked} checked, "
-          f"{checker.alignment_checked} alignment frames, {checker.counters_compared} counters compared")
+          f"{checker.alignment_checked} alignment frames, {checker.counters_compared} counters compared, "
+          f"{checker.reads_compared} register reads compared")
     if checker.upset_frames:
         print(f"check: {checker.upset_frames} frames of crossings named by an upset differ from the model")
     verdict = "PASS" if not checker.failures else f"FAIL {checker.failures[0]}"

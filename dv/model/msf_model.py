@@ -89,6 +89,12 @@ STORE_DELAY_CYCLES = 64
 LIVE_BASE = 0x4000
 COEF_COMMIT_BYTE = 14
 STAGED_GLOBALS = {0x8004: 2, 0x8006: 2}
+# A read byte is fetched from the registers between 11 and 8 SCL periods before the
+# ninth SCL rising edge of its transfer, which its record carries. A record without a
+# bus speed may have been fetched up to 400 crossings earlier.
+READ_FETCH_PERIODS = (11, 8)
+READ_UNKNOWN_SPEED_CYCLES = 400 * 9
+CORE_KHZ = 360000
 WRITABLE_GLOBALS = (0x8004, 0x8005, 0x8006, 0x8007, 0x8008, 0x8009, 0x800A)
 
 # Frame flags
@@ -139,6 +145,15 @@ ORBIT_LENGTH_RESET = 3564
 BCR_VALUE = 0x8006
 CAL_DELAY = 0x8008
 WATCHDOG = 0x8009
+BUILD_REGISTER = 0x8002
+SCRUB = 0x800A
+STATUS = 0x8010
+EPOCH = 0x8011
+ID_VALUE = 0x5346
+STATUS_LIVE = 0x01
+STATUS_DRAIN = 0x02
+STATUS_ORBIT_REFUSED = 0x10
+STATUS_APPLY_REFUSED = 0x20
 GLOBAL_RESET = {
     0x8000: 0x46,
     0x8001: 0x53,
@@ -433,14 +448,61 @@ class Epoch:
         self.bank = bank
 
 
-class Registers:
-    """Writes of the register bus: COEF collection and staged global registers."""
+def bank_field(build, offset):
+    """Return (base, size, top-byte mask) of the bank register holding an offset, or None."""
+    if offset < OFFSET_BASE:
+        layer, index = divmod(offset - MASK_BASE, MASK_STRIDE)
+        return (offset, 1, 0xFF) if layer < build.layers and index < build.strips // 8 else None
+    if offset < Z_BASE:
+        item = (offset - OFFSET_BASE) // 2
+        layer, slope = divmod(item, OFFSET_STRIDE)
+        if layer < build.layers and slope < build.slopes:
+            return OFFSET_BASE + 2 * item, 2, (1 << (build.offset_width - 8)) - 1
+        return None
+    if offset < THRESHOLD:
+        return (offset, 1, 0xFF) if offset - Z_BASE < build.layers else None
+    if offset in (THRESHOLD, CLUSTER_WIDTH, MIN_LAYERS, QUAL_LAYERS):
+        return offset, 1, 0x0F
+    if offset in (ROAD_WIDTH, QUAL_CHI2):
+        return offset, 1, 0xFF
+    if COEF_BASE <= offset < COEF_BASE + COEF_STRIDE * (1 << build.layers):
+        # Byte 15 of an entry is unused and reads as zero
+        return offset - (offset - COEF_BASE) % COEF_STRIDE, COEF_STRIDE, 0x00
+    return None
 
-    def __init__(self, values):
+
+def global_field(address):
+    """Return (base, size, kind) of the global register or counter at an address, or None."""
+    if address in (GLOBAL_BASE, GLOBAL_BASE + 1):
+        return GLOBAL_BASE, 2, "id"
+    if address in (ORBIT_LENGTH, ORBIT_LENGTH + 1, BCR_VALUE, BCR_VALUE + 1):
+        return address & ~1, 2, "twelve"
+    if address == BUILD_REGISTER:
+        return address, 1, "build"
+    if address in (CAL_DELAY, WATCHDOG):
+        return address, 1, "byte"
+    if address == SCRUB:
+        return address, 1, "scrub"
+    if address == STATUS:
+        return address, 1, "status"
+    if address == EPOCH:
+        return address, 1, "epoch"
+    if COUNTER_BASE <= address < COUNTER_BASE + 2 * len(COUNTER_NAMES):
+        return address & ~1, 2, "counter"
+    return None
+
+
+class Registers:
+    """Register bus: COEF collection, staged global registers, status flags and read capture."""
+
+    def __init__(self, build, values):
+        self.build = build
         self.coef_bytes = bytearray(COEF_COMMIT_BYTE)
         self.staged = {}
         self.values = dict(values)
         self.refused_orbits = 0
+        self.status_flags = 0
+        self.capture = None
 
     def write(self, shadow, address, value, problems):
         if address < COEF_BASE:
@@ -472,6 +534,7 @@ class Registers:
             length = whole & 0xFFF
             if length < MIN_ORBIT_LENGTH:
                 self.refused_orbits += 1
+                self.status_flags |= STATUS_ORBIT_REFUSED
                 return
             if length != self.register(ORBIT_LENGTH, 2) & 0xFFF:
                 problems.append(f"ORBIT_LENGTH written to {length}, which the model's timer "
@@ -482,25 +545,92 @@ class Registers:
     def register(self, address, size):
         return sum(self.values.get(address + index, 0) << (8 * index) for index in range(size))
 
+    def read(self, address, banks, live, epoch, drain, settled):
+        """Return (byte, note) of a register read, byte None when the model cannot tell.
+
+        settled is False when the fetch may fall on either side of an epoch event.
+        """
+        key = None
+        if address < 2 * LIVE_BASE:
+            physical = live if address >= LIVE_BASE else 1 - live
+            field = bank_field(self.build, address % LIVE_BASE)
+            if field is None:
+                return 0, "unused"
+            base, size, top = field
+            key = ("live" if address >= LIVE_BASE else "shadow", base)
+            value = None
+            if settled:
+                data = banks[physical][base:base + size]
+                data[-1] &= top
+                value = int.from_bytes(bytes(data), "little")
+            note = "bank" if settled else "bank, fetched near an epoch event"
+            base += address - address % LIVE_BASE
+        else:
+            field = global_field(address)
+            if field is None:
+                return 0, "unused"
+            base, size, kind = field
+            key = ("global", base)
+            note = "global"
+            if kind == "id":
+                value = ID_VALUE
+            elif kind == "twelve":
+                value = self.register(base, 2) & 0xFFF
+            elif kind == "build":
+                value = 0 if self.build.name == "large" else 1
+            elif kind == "byte":
+                value = self.register(base, 1)
+            elif kind == "scrub":
+                value = self.register(base, 1) & 1
+            elif kind == "status":
+                value = None
+                if settled:
+                    value = live * STATUS_LIVE | drain * STATUS_DRAIN | self.status_flags
+                else:
+                    note = "status, fetched near an epoch event"
+                self.status_flags = 0
+            elif kind == "epoch":
+                value = epoch & 0xFF if settled else None
+                note = "epoch" if settled else "epoch, fetched near an epoch event"
+            else:
+                value = None
+                note = "counter"
+
+        # The lowest byte captures the whole register, the others return the capture
+        if size == 1:
+            return value, note
+        if address == base:
+            self.capture = (key, value, note)
+            return (value & 0xFF if value is not None else None), note
+        if self.capture is None or self.capture[0] != key:
+            return None, "not captured"
+        captured, note = self.capture[1], self.capture[2]
+        if captured is None:
+            return None, note
+        return (captured >> (8 * (address - base))) & 0xFF, note
+
 
 class Schedule:
-    """Bank and epoch of every crossing of one reset.
+    """Bank and epoch of every crossing of one reset, and the value of every register read.
 
     Applies are receipt crossings, updates are (crossing, bank, offset, byte)
-    backdoor deposits into a physical bank.
+    backdoor deposits into a physical bank, stores and reads are register bytes
+    (crossing, phase, address, byte) with the bus speed in kHz on reads where known.
     """
 
-    def __init__(self, build, config, applies=(), updates=(), resyncs=(), stores=()):
+    def __init__(self, build, config, applies=(), updates=(), resyncs=(), stores=(), reads=()):
         self.build = build
         self.accepted = []
         self.refused = []
         self.ignored = []
         self.problems = []
         self.copies = []
+        self.read_results = []
         banks = [bytearray(config.banks[0]), bytearray(config.banks[1])]
         self.epochs = [Epoch(0, 0, 0, Bank(build, banks[0]))]
 
-        # Order events by crossing, switches, resyncs and copies ahead of deposits
+        # Order events by crossing, switches, resyncs and copies ahead of deposits, and
+        # reads by the last cycle in which their byte can be fetched
         events = []
         for index, crossing in enumerate(applies):
             heapq.heappush(events, (crossing, 1, index, "apply", None))
@@ -510,8 +640,14 @@ class Schedule:
             heapq.heappush(events, (crossing, 0, -1 - index, "resync", None))
         for index, store in enumerate(stores):
             heapq.heappush(events, (store[0], 3, index, "store", store[1:]))
-        self.registers = Registers(config.registers)
+        for index, read in enumerate(reads):
+            window = fetch_window(read)
+            heapq.heappush(events, (window[1] // XING_CYCLES, 5, index, "read", (read, window)))
+        self.registers = Registers(build, config.registers)
         self.posted = 0
+
+        # Cycles in which the bank, epoch or status can change, as (first, last)
+        boundaries = []
 
         live = 0
         drain_end = None
@@ -536,14 +672,25 @@ class Schedule:
             elif kind == "commit":
                 _, address, value = data
                 self.registers.write(banks[1 - live], address, value, self.problems)
+            elif kind == "read":
+                read, window = data
+                settled = not any(first <= window[1] and window[0] <= last
+                                  for first, last in boundaries)
+                drain = switch_at is not None and switch_at <= crossing < drain_end
+                expected, note = self.registers.read(read[2], banks, live,
+                                                     len(self.epochs) - 1, drain, settled)
+                self.read_results.append((index, read, expected, note))
             elif kind == "switch":
                 live = 1 - live
                 self.epochs.append(Epoch(crossing, live, len(self.epochs),
                                          Bank(build, banks[live])))
+                boundaries.append((XING_CYCLES * crossing - 1, XING_CYCLES * crossing + 1))
             elif kind == "copy":
                 if crossing == drain_end:
                     banks[1 - live][:] = banks[live]
                     self.copies.append(crossing)
+                    boundaries.append((XING_CYCLES * crossing - 1,
+                                       XING_CYCLES * crossing + COPY_LIMIT_CYCLES + 1))
             elif kind == "resync":
                 # A resync ends a running drain at once and the copy follows
                 if drain_end is None or crossing >= drain_end:
@@ -558,11 +705,14 @@ class Schedule:
                 self.ignored.append(crossing)
             elif drain_end is not None and crossing < drain_end:
                 self.refused.append(crossing)
+                self.registers.status_flags |= STATUS_APPLY_REFUSED
+                boundaries.append((XING_CYCLES * crossing, XING_CYCLES * crossing + XING_CYCLES))
             elif (drain_end is not None
                   and XING_CYCLES * crossing <= XING_CYCLES * drain_end + COPY_LIMIT_CYCLES):
                 self.problems.append(f"apply in crossing {crossing} may fall in the copy after "
                                      f"crossing {drain_end}")
                 self.refused.append(crossing)
+                self.registers.status_flags |= STATUS_APPLY_REFUSED
             else:
                 self.accepted.append(crossing)
                 first = crossing + APPLY_DELAY
@@ -571,6 +721,7 @@ class Schedule:
                 heapq.heappush(events, (first, 0, index, "switch", None))
                 heapq.heappush(events, (drain_end, 0, index, "copy", None))
         self.starts = [epoch.start for epoch in self.epochs]
+        self.read_results = [result[1:] for result in sorted(self.read_results)]
 
         # Check that every deposit went to an idle shadow bank
         for crossing, bank, offset, _ in updates:
@@ -590,6 +741,16 @@ class Schedule:
     def first_of_epoch(self, crossing):
         epoch = self.epoch_of(crossing)
         return epoch.number > 0 and epoch.start == crossing
+
+
+def fetch_window(read):
+    """Return the first and last cycle in which the byte of a read record can be fetched."""
+    record = XING_CYCLES * read[0] + read[1]
+    khz = read[4] if len(read) > 4 else None
+    if not khz:
+        return record - READ_UNKNOWN_SPEED_CYCLES, record
+    period = CORE_KHZ // khz
+    return record - READ_FETCH_PERIODS[0] * period, record - READ_FETCH_PERIODS[1] * period
 
 
 class Segment:
@@ -799,9 +960,9 @@ class Model:
         self.vote_cache = {}
         self.start_run()
 
-    def start_run(self, applies=(), updates=(), transfers=(), withheld=(), stores=()):
-        """Restart for a new reset with its applies, deposits, command transfers and
-        the crossings whose fit result the testbench withheld."""
+    def start_run(self, applies=(), updates=(), transfers=(), withheld=(), stores=(), reads=()):
+        """Restart for a new reset with its applies, deposits, command transfers, the
+        crossings whose fit result the testbench withheld and the register accesses."""
         config = self.config
         self.commands = Commands(transfers, config.cal_delay())
         self.timer = Timer(config.orbit_length(), config.bcr_value(), self.commands.bcr_acts)
@@ -812,7 +973,8 @@ class Model:
         self.place_resyncs(config.watchdog())
         # An apply logged both as an A record and as a command is one apply
         self.applies = sorted(set(applies) | set(self.commands.applies))
-        self.schedule = Schedule(self.build, config, self.applies, updates, self.resyncs, stores)
+        self.schedule = Schedule(self.build, config, self.applies, updates, self.resyncs, stores,
+                                 reads)
         self.schedule.problems[:0] = self.commands.problems
         self.bank = self.schedule.epochs[0].bank
         self.idle_cache = {}

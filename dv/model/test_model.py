@@ -455,10 +455,53 @@ def test_resync():
     check("no schedule problems", schedule.problems, [])
 
 
+def test_registers():
+    build = msf.BUILDS["small"]
+    config = make_config(build, [0] * 4, CUTS)
+    config.banks[1][:] = config.banks[0]
+    model = msf.Model(build, config)
+    offset = msf.OFFSET_BASE + 2 * (64 * 1 + 3)
+    FIRST = 100
+
+    # Write globals and the shadow, a byte at 1 MHz being 360 crossings
+    def at(byte):
+        return (FIRST + 400 * byte, 3)
+
+    stores = [(*at(0), 0x8004, 15), (*at(1), 0x8005, 0), (*at(4), 0x8006, 0x34),
+              (*at(8), 0x8007, 0xFA), (*at(10), offset, 0xFF), (*at(11), offset + 1, 0xFF),
+              (*at(12), 0x800A, 0xFE), (*at(13), msf.THRESHOLD, 0xF7)]
+    reads = [(*at(2), 0x8010, 0x10, 1000), (*at(3), 0x8010, 0, 1000),
+             (*at(5), 0x8006, 0, 1000), (*at(6), 0x8007, 0, 1000),
+             (*at(9), 0x8006, 0x34, 1000), (FIRST + 3800, 3, 0x8007, 0x0A, 1000),
+             (*at(14), offset + 1, 0, 1000), (*at(15), offset, 0xFF, 1000),
+             (*at(16), offset + 1, 0x0F, 1000), (*at(17), offset + 0x4000, 0, 1000),
+             (*at(18), 0x800A, 0, 1000), (*at(19), msf.THRESHOLD, 7, 1000),
+             (*at(20), 0x8003, 0, 1000), (*at(21), 0x8002, 1, 1000),
+             (*at(22), 0xC000, 0, 1000), (*at(23), 0x8100, 0, 1000)]
+
+    # Apply, read around the switch, in the drain and after the copy
+    apply = FIRST + 400 * 30
+    switch = apply + msf.APPLY_DELAY
+    reads += [(switch + 330, 0, 0x8011, 0, 1000), (switch + 600, 0, 0x8011, 1, 1000),
+              (switch + 420, 0, 0x8010, 3, 1000), (switch + 800, 0, 0x8010, 1, 1000),
+              (switch + 1200, 0, msf.THRESHOLD + 0x4000, 7, 1000),
+              (switch + 3600, 0, msf.THRESHOLD, 7, 100)]
+    schedule = model.start_run(applies=[apply], stores=stores, reads=reads)
+    results = [(read[2], expected, note) for read, expected, note in schedule.read_results]
+    check("register reads", [expected for _, expected, _ in results],
+          [0x10, 0, 0, 0, 0x34, 0x0A, None, 0xFF, 0x0F, 0, 0, 7, 0, 1, 0, None,
+           None, 1, None, 1, 7, None])
+    check("read notes", [note for _, _, note in results if note not in ("bank", "global")],
+          ["not captured", "unused", "unused", "counter", "epoch, fetched near an epoch event",
+           "epoch", "status, fetched near an epoch event",
+           "bank, fetched near an epoch event"])
+    check("no register problems", schedule.problems, [])
+
+
 def main():
     for test in (test_crc, test_alignment, test_small_frame, test_clusters, test_lateness,
                  test_candidates, test_vote_random, test_fit, test_checker, test_epoch,
-                 test_fcmd_decode, test_commands, test_resync):
+                 test_fcmd_decode, test_commands, test_resync, test_registers):
         print(f"test: {test.__name__}")
         try:
             test()

@@ -31,7 +31,8 @@ module msf_fcmd_source (
 
   // Send a 4-bit code in a crossing and phase of the current reset, with the codeword bits
   // set in flip inverted (0 for a clean codeword). The call returns at once, and the command
-  // is driven in its cycle. Only one command can be sent in a cycle.
+  // is driven in its cycle. Only one command can be sent in a cycle. In reset, crossing 0
+  // phase 0 is the first cycle after reset ends.
   function automatic void send(int xing, int phase, int code, int flip = 0);
     send_raw(xing, phase, encode(code) ^ 8'(flip));
   endfunction
@@ -41,7 +42,7 @@ module msf_fcmd_source (
     int cycle = XingCycles * xing + phase;
     if (phase < 0 || phase >= XingCycles) begin
       tb_error($sformatf("fast command phase %0d out of range", phase));
-    end else if (cycle <= int'(cycle_count)) begin
+    end else if (cycle < int'(cycle_count) + (rst ? 0 : 1)) begin
       tb_error($sformatf("fast command for crossing %0d phase %0d is already past", xing, phase));
     end else if (pending.exists(cycle)) begin
       tb_error($sformatf("two fast commands for crossing %0d phase %0d", xing, phase));
@@ -62,8 +63,11 @@ module msf_fcmd_source (
   end
 
   // Drive each command in its cycle
+  // Sample reset just after the falling edge, because the testbench releases reset on that
+  // edge and a command for the first cycle after reset must see it released.
   always @(negedge clk) begin
     int cycle;
+    #1ps;
     cycle = rst ? -1 : int'(cycle_count);
     if (pending.exists(cycle)) begin
       s_fcmd_valid <= 1'b1;

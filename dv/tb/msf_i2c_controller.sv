@@ -215,6 +215,10 @@ module msf_i2c_controller #(
       if (stall_ns > 0.0) pause(stall_ns);
       while (hold_scl) pause(100.0);
       stalled = 0;
+
+      // Time the target's next change from the end of the stall, because it may have
+      // changed SDA during the stall
+      scl_fall_time = $realtime;
     end
     byte_index++;
   endtask
@@ -258,11 +262,16 @@ module msf_i2c_controller #(
     busy = 0;
   endtask
 
-  // Log a byte at the ninth SCL rising edge of its transfer
+  // Log a byte at the ninth SCL rising edge of its transfer, a read with the bus speed
   function automatic void log_byte(string kind, int address, int value);
     if (log_records && log_fd != 0 && !rst) begin
-      $fdisplay(log_fd, "%s %0d %0d %0h %0h", kind, rise_cycle / XingCycles, rise_cycle % XingCycles,
-                address & 'hFFFF, value & 'hFF);
+      if (kind == "Q") begin
+        $fdisplay(log_fd, "Q %0d %0d %0h %0h %0d", rise_cycle / XingCycles, rise_cycle % XingCycles,
+                  address & 'hFFFF, value & 'hFF, speed_khz);
+      end else begin
+        $fdisplay(log_fd, "%s %0d %0d %0h %0h", kind, rise_cycle / XingCycles,
+                  rise_cycle % XingCycles, address & 'hFFFF, value & 'hFF);
+      end
     end
   endfunction
 

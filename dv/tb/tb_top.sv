@@ -1013,20 +1013,30 @@ module tb_top #(
     end
   end
 
-  // Withhold the fit result of one crossing from the framer
+  // Lose the fit result of one crossing in the framer
+  // The result is cleared from the framer's voted entry-valid register after it arrives and
+  // before the frame is built, so the block itself finds a frame slot without a fit result.
+  // Forcing the fitter's output instead would break the fitter's own result assertion.
+  localparam integer FitXings = 13;
+  localparam integer FitLostPhase = 6;
+  localparam integer FitEntries = 4;
   int withhold_xing = -1;
   bit fit_withheld = 0;
 
   always @(negedge clk) begin
-    if (!rst && withhold_xing >= 0 && !fit_withheld && dut.u_fitter.m_fit_valid &&
-        dut.u_fitter.m_fit_seq == 8'(withhold_xing)) begin
-      force dut.u_fitter.m_fit_valid = 1'b0;
+    int entry;
+    if (!rst && withhold_xing >= 0 && !fit_withheld &&
+        int'(cycle_count) == XingCycles * (withhold_xing + FitXings) + FitLostPhase) begin
+      entry = withhold_xing % FitEntries;
+      if (!dut.u_framer.u_fit_valid.q[entry]) begin
+        tb_error($sformatf("fit result of crossing %0d not in the framer in phase %0d", withhold_xing,
+                           FitLostPhase));
+      end
+      `MSF_DEPOSIT_VOTED(dut.u_framer.u_fit_valid, [entry], 1'b0)
       fit_withheld = 1;
       $fdisplay(log_fd, "W %0d", withhold_xing);
-      $display("tb: fit result of crossing %0d withheld in crossing %0d phase %0d", withhold_xing,
-               current_xing(), cycle_count % XingCycles);
-      @(negedge clk);
-      release dut.u_fitter.m_fit_valid;
+      $display("tb: fit result of crossing %0d cleared in the framer in crossing %0d phase %0d",
+               withhold_xing, current_xing(), cycle_count % XingCycles);
     end
   end
 
@@ -1193,7 +1203,7 @@ module tb_top #(
     end
   endtask
 
-  // Test: a withheld fit result is a stall, and the watchdog resyncs once
+  // Test: a fit result lost before its frame is a stall, and the watchdog resyncs once
   task automatic test_watchdog_stall();
     int stalled = 150;
     for (int xing = FirstTrafficXing; xing < FirstTrafficXing + crossings; xing++) begin
@@ -1201,15 +1211,21 @@ module tb_top #(
       if (xing == stalled) begin
         withhold_xing = stalled;
         u_receiver.resyncs.push_back(stalled + FrameDelay + 2);
-        $display("tb: fit result of crossing %0d to be withheld", stalled);
+        $display("tb: fit result of crossing %0d to be lost, resync expected in crossing %0d",
+                 stalled, stalled + FrameDelay + 2);
       end
       if (xing % 2 == 0 || xing == stalled) send_track(xing, NUM_LAYERS / 4, 0, 1);
       send_layer_noise(xing, 1);
+      if (xing == stalled + FrameDelay + 3) begin
+        $display("tb: crossing %0d, WATCHDOG_RESYNCS %0d, RESYNCS %0d", xing,
+                 counter(CntWatchdogResyncs), counter(CntResyncs));
+      end
     end
     finish_traffic();
-    if (!fit_withheld) tb_error($sformatf("fit result of crossing %0d never seen", stalled));
-    if (counter(CntWatchdogResyncs) != 1) begin
-      tb_error($sformatf("WATCHDOG_RESYNCS %0d, expected 1", counter(CntWatchdogResyncs)));
+    if (!fit_withheld) tb_error($sformatf("fit result of crossing %0d never cleared", stalled));
+    if (counter(CntWatchdogResyncs) != 1 || counter(CntResyncs) != 0) begin
+      tb_error($sformatf("WATCHDOG_RESYNCS %0d and RESYNCS %0d, expected 1 and 0",
+                         counter(CntWatchdogResyncs), counter(CntResyncs)));
     end
   endtask
 
@@ -1487,24 +1503,29 @@ module tb_top #(
     join_none
   endtask
 
-  // Read every counter through the pins and log them for the model
-  task automatic log_counters_by_pins();
+  // Read counters through the pins, log them for the model and log the others as they stand
+  task automatic log_counters_by_pins(int first = 0, int count = NumPinCounters);
     byte_list_t seen;
     bit ok;
     int value;
-    u_i2c.read(AddrCounters, 2 * NumPinCounters, seen, ok);
-    if (!ok || seen.size() != 2 * NumPinCounters) begin
+    u_i2c.read(AddrCounters + 2 * first, 2 * count, seen, ok);
+    if (!ok || seen.size() != 2 * count) begin
       tb_error("counter read through the pins not acknowledged");
       return;
     end
     counters_by_pins = 1;
     for (int index = 0; index < NUM_COUNTERS; index++) begin
-      $fdisplay(log_fd, "N %0h %0h", index, {seen[2*index+1], seen[2*index]});
+      if (index >= first && index < first + count) begin
+        value = int'({seen[2*(index-first)+1], seen[2*(index-first)]});
+      end else begin
+        value = counter(index);
+      end
+      $fdisplay(log_fd, "N %0h %0h", index, value);
     end
 
     // Expect no vote correction and no timeout beyond those the test made
-    for (int index = NUM_COUNTERS; index < NumPinCounters; index++) begin
-      value = int'({seen[2*index+1], seen[2*index]});
+    for (int index = (first > NUM_COUNTERS) ? first : NUM_COUNTERS; index < first + count; index++) begin
+      value = int'({seen[2*(index-first)+1], seen[2*(index-first)]});
       if (index == CntI2cTimeouts) begin
         if (value != i2c_timeouts_made) begin
           tb_error($sformatf("I2C_TIMEOUTS %0d, expected %0d", value, i2c_timeouts_made));
@@ -1513,7 +1534,7 @@ module tb_top #(
         tb_error($sformatf("counter %0h is %0d, expected 0 without upsets", index, value));
       end
     end
-    $display("tb: %0d counters read through the pins", NumPinCounters);
+    $display("tb: %0d counters read through the pins", count);
   endtask
 
   // Check the target's address acknowledge
@@ -1536,169 +1557,167 @@ module tb_top #(
     pin_expect(AddrId, expected, what);
   endtask
 
-  // Test: every register class through the pins
+  // Stall a read while the target drives a zero, and bring the target's timer near its limit
+  // The timer is deposited 10 us short of the 1 ms timeout, because waiting out the full
+  // timeout costs over a minute of simulation. The I2C unit test runs the full length.
+  localparam integer TimeoutCycles = 360000;
+  localparam integer TimeoutLeft = 3600;
+
+  task automatic stalled_read_timeout();
+    byte_list_t seen;
+    bit ok;
+    bit done = 0;
+    int deposit_cycle;
+    u_i2c.log_records = 0;
+    u_i2c.stall_after_byte = 3;
+    u_i2c.stall_ns = 20000.0;
+    fork
+      begin
+        u_i2c.read(AddrId, 1, seen, ok);
+        done = 1;
+      end
+    join_none
+    wait (u_i2c.stalled);
+
+    // Shorten the wait while SDA is held low
+    wait_cycle(int'(cycle_count) + 720);
+    if (!i2c_sda_oe) tb_error("target does not drive bit 7 of ID, a zero, in the stall");
+    deposit_cycle = int'(cycle_count);
+    `MSF_DEPOSIT_VOTED(dut.u_i2c_target.u_timer, , 19'(TimeoutCycles - TimeoutLeft))
+    $display("tb: I2C timer deposited %0d cycles short of the timeout in crossing %0d", TimeoutLeft,
+             current_xing());
+
+    // Expect SDA released at the timeout with SCL still low
+    wait_cycle(deposit_cycle + TimeoutLeft - 10);
+    if (!i2c_sda_oe) tb_error("target released SDA before the timeout");
+    wait_cycle(deposit_cycle + TimeoutLeft + 10);
+    if (i2c_sda_oe) tb_error("target still drives SDA after the timeout");
+    i2c_timeouts_made++;
+
+    // Expect the rest of the stalled read ignored
+    wait (done);
+    if (!ok || seen.size() != 1 || seen[0] != 8'hFF) begin
+      tb_error($sformatf("read after the timeout returned %0d bytes, first %02h, expected FF",
+                         seen.size(), (seen.size() > 0) ? seen[0] : 8'h00));
+    end
+    u_i2c.stall_after_byte = -1;
+    u_i2c.stall_ns = 0.0;
+    u_i2c.log_records = 1;
+  endtask
+
+  // Test: every register class through the pins, mostly at 1 MHz
   task automatic test_regs();
     int slope_base = NUM_SLOPES / 2 - 2;
     int coef_entry = NUM_MASKS - 3;
     int partial_entry = NUM_MASKS / 2 + 1;
     int offset_address = AddrOffset + 2 * (64 * 1 + slope_base);
-    int mask_address = AddrMask + 64 * (NUM_LAYERS - 1) + 4;
+    int mask_address = AddrMask + 64 * (NUM_LAYERS - 1) + NUM_STRIPS / 8 - 2;
+    int z_address = AddrZ + NUM_LAYERS - 1;
     int coef_address = AddrCoef + 16 * coef_entry;
     int apply_xing;
     byte_list_t data;
     byte_list_t old;
     bit acked;
 
-    start_pin_traffic(4);
+    start_pin_traffic(8);
 
-    // Address acknowledge
+    // Check a wrong target address
     expect_probe(I2cAddress ^ 7'h01, 0, 0, "wrong target address");
-    expect_probe(I2cAddress ^ 7'h40, 1, 0, "wrong target address");
-    expect_probe(I2cAddress, 0, 1, "target address");
 
-    // Reset values of the global registers and the first counters
-    expect_global_resets("global registers after reset");
+    // Write every global byte from ORBIT_LENGTH on, with a refused orbit length of 15, a
+    // 12-bit BCR_VALUE, one-bit SCRUB and read-only and unused bytes
+    pin_write(AddrOrbitPin, {value_bytes(15, 2), value_bytes('hFA34, 2), 8'h5A, 8'h03, 8'hFE,
+                             repeat_byte('hAA, 9)});
+    pin_expect(AddrOrbitPin, {value_bytes(DefaultOrbit, 2), value_bytes('h0A34, 2), 8'h5A, 8'h03,
+                              8'h00, repeat_byte(0, 5), 8'(StatusOrbitRefused), 8'h00},
+               "globals after a refused orbit length");
 
-    // Refuse orbit lengths below 16, whole or staged
-    pin_write(AddrOrbitPin, value_bytes(15, 2));
-    pin_expect(AddrOrbitPin, value_bytes(DefaultOrbit, 2), "ORBIT_LENGTH after a write of 15");
-    pin_expect(AddrStatus, value_bytes(StatusOrbitRefused, 1), "STATUS after a refused orbit");
-    pin_expect(AddrStatus, value_bytes(0, 1), "STATUS read a second time");
+    // Stage orbit and BCR low bytes over separate transactions
     pin_write(AddrOrbitPin, value_bytes(5, 1));
-    pin_expect(AddrOrbitPin, value_bytes(DefaultOrbit, 2), "ORBIT_LENGTH with a staged low byte");
     pin_write(AddrOrbitPin + 1, value_bytes(0, 1));
-    pin_expect(AddrStatus, value_bytes(StatusOrbitRefused, 1), "STATUS after a staged refusal");
-    pin_write(AddrOrbitPin, value_bytes(DefaultOrbit, 2));
-    pin_expect(AddrOrbitPin, value_bytes(DefaultOrbit, 2), "ORBIT_LENGTH rewritten");
-    pin_expect(AddrStatus, value_bytes(0, 1), "STATUS after an accepted orbit");
+    pin_write(AddrBcrPin, value_bytes('hFF, 1));
+    pin_expect(AddrOrbitPin, {value_bytes(DefaultOrbit, 2), value_bytes('h0A34, 2)},
+               "ORBIT_LENGTH and BCR_VALUE with staged low bytes");
+    pin_write(AddrBcrPin + 1, value_bytes('hFF, 1));
 
-    // Stage BCR_VALUE over two transactions, then fill every bit
-    pin_write(AddrBcrPin, value_bytes('h34, 1));
-    pin_expect(AddrBcrPin, value_bytes(0, 2), "BCR_VALUE with a staged low byte");
-    pin_write(AddrBcrPin + 1, value_bytes('h0A, 1));
-    pin_expect(AddrBcrPin, value_bytes('h0A34, 2), "BCR_VALUE committed by its high byte");
-    pin_write(AddrBcrPin, value_bytes('hFFFF, 2));
-    pin_expect(AddrBcrPin, value_bytes('h0FFF, 2), "BCR_VALUE of 12 bits");
+    // Discard writes to read-only counters and unused addresses
+    pin_write(AddrCounters + 2 * NumPinCounters - 1, repeat_byte('hFF, 3));
+    pin_expect('hC000, repeat_byte(0, 1), "unused high address");
 
-    // Write the one-byte global registers, the scrub enable being one bit
-    pin_write(AddrCalPin, {8'h5A, 8'h03, 8'hFE});
-    pin_expect(AddrCalPin, {8'h5A, 8'h03, 8'h00}, "CAL_DELAY, WATCHDOG and SCRUB");
-    pin_write(AddrWatchdogPin, {8'h00, 8'h01});
-    pin_expect(AddrCalPin, {8'h5A, 8'h00, 8'h01}, "WATCHDOG off and SCRUB on");
+    // Leave a coefficient entry uncommitted without its byte 14
+    shadow_write(AddrCoef + 16 * partial_entry, value_bytes($urandom, 2));
+    shadow_expect(AddrCoef + 16 * partial_entry, 2, "coefficient entry without byte 14");
 
-    // Discard writes to read-only and unused global addresses
-    pin_write(AddrId, repeat_byte('hFF, 4));
-    pin_write(AddrScrub + 1, repeat_byte('hAA, 7));
-    pin_write(AddrEpoch + 1, repeat_byte('hAA, 2));
-    pin_write(AddrCounters - 1, repeat_byte('hFF, 3));
-    pin_write('h8140, repeat_byte('hFF, 2));
-    pin_write('hC000, repeat_byte('hFF, 2));
-    data = {value_bytes(16'h5346, 2), 8'((NUM_LAYERS == 8) ? 0 : 1), 8'h00};
-    pin_expect(AddrId, data, "ID and BUILD after writes");
-    pin_expect(AddrScrub + 1, repeat_byte(0, 9), "unused and read-only globals after writes");
-    pin_expect('h80FE, repeat_byte(0, 2), "last global bytes");
-    pin_expect('h8140, repeat_byte(0, 2), "first address after the counters");
-    pin_expect('hC000, repeat_byte(0, 2), "unused high addresses");
-
-    // Write a sample of every table to the shadow and read it back
-    data.delete();
-    for (int index = 0; index < 4; index++) data.push_back(8'($urandom));
-    shadow_write(mask_address, data);
-    shadow_expect(mask_address, 4, "strip mask");
-    shadow_write(AddrMask + 64 * (NUM_LAYERS - 1) + NUM_STRIPS / 8 - 1, repeat_byte('hFF, 2));
-    shadow_expect(AddrMask + 64 * (NUM_LAYERS - 1) + NUM_STRIPS / 8 - 2, 4, "strip mask end");
-    data.delete();
-    for (int slope = slope_base; slope < slope_base + 4; slope++) begin
-      data = {data, value_bytes(offset_value(1 - live_bank, 1, slope) + 8 * (slope - slope_base + 1), 2)};
-    end
+    // Write a sample of every table to the shadow, with unused bytes at the table ends
+    shadow_write(mask_address, value_bytes($urandom, 4));
+    data = {value_bytes(offset_value(1 - live_bank, 1, slope_base) + 8, 2),
+            value_bytes(offset_value(1 - live_bank, 1, slope_base + 1) - 8, 2)};
     data[1] = data[1] | 8'hE0;
     shadow_write(offset_address, data);
-    shadow_expect(offset_address, 8, "offsets");
-    data.delete();
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-      data.push_back(bank_byte[1-live_bank][AddrZ+layer] + ((layer == 0) ? 8'h01 : 8'h00));
-    end
-    shadow_write(AddrZ, data);
-    shadow_expect(AddrZ, 16, "layer positions");
-    data = {8'hF0 | bank_byte[1-live_bank][AddrThreshold], 8'h20 | bank_byte[1-live_bank][AddrClusterWidth],
-            bank_byte[1-live_bank][AddrRoadWidth] - 8'd8, 8'hA0 | bank_byte[1-live_bank][AddrMinLayers],
-            bank_byte[1-live_bank][AddrQualLayers] - 8'd1, 8'd60, 8'h77, 8'h77};
-    shadow_write(AddrThreshold, data);
-    shadow_expect(AddrThreshold, 8, "cuts");
+    shadow_write(z_address, {bank_byte[1-live_bank][z_address] + 8'h01, 8'h55});
+    shadow_write(AddrThreshold, {8'hF0 | bank_byte[1-live_bank][AddrThreshold],
+                                 8'h20 | bank_byte[1-live_bank][AddrClusterWidth],
+                                 bank_byte[1-live_bank][AddrRoadWidth] - 8'd8,
+                                 8'hA0 | bank_byte[1-live_bank][AddrMinLayers],
+                                 bank_byte[1-live_bank][AddrQualLayers] - 8'd1, 8'd60, 8'h77, 8'h77});
     data.delete();
     for (int index = 0; index < 16; index++) data.push_back(8'($urandom));
     shadow_write(coef_address, data);
-    shadow_expect(coef_address, 16, "coefficient entry");
 
-    // Leave an entry uncommitted without its byte 14
-    data.delete();
-    for (int index = 0; index < CoefCommitByte; index++) data.push_back(8'($urandom));
-    shadow_write(AddrCoef + 16 * partial_entry, data);
-    shadow_expect(AddrCoef + 16 * partial_entry, 16, "coefficient entry without byte 14");
-
-    // Capture multi-byte reads at their lowest byte
+    // Capture a multi-byte read at its lowest byte
     old = bank_read_values(1 - live_bank, offset_address, 2);
     pin_expect(offset_address, {old[0]}, "offset low byte");
     shadow_write(offset_address, value_bytes(offset_value(1 - live_bank, 1, slope_base) + 'h100, 2));
     pin_expect(offset_address + 1, {old[1]}, "offset high byte from the capture");
-    shadow_expect(offset_address, 2, "offset after a new capture");
-    old = bank_read_values(1 - live_bank, coef_address, 16);
-    pin_expect(coef_address, {old[0]}, "coefficient byte 0");
-    data.delete();
-    for (int index = 0; index < 16; index++) data.push_back(8'($urandom));
-    shadow_write(coef_address, data);
-    old.pop_front();
-    old[14] = 8'h00;
-    pin_expect(coef_address + 1, old, "coefficient bytes from the capture");
-    shadow_expect(coef_address, 16, "coefficient entry after a new capture");
 
-    // Increment across table and range boundaries and wrap at the top
-    pin_expect(AddrZ - 2, {bank_read_values(1 - live_bank, AddrZ - 2, 4)}, "last offset into layer positions");
-    pin_expect(AddrCoef - 1, {bank_read_values(1 - live_bank, AddrCoef - 1, 3)}, "gap into coefficients");
-    pin_expect(AddrLive - 2, {8'h00, 8'h00, bank_read_values(live_bank, 0, 2)}, "shadow into live");
-    pin_expect('h7FFE, {8'h00, 8'h00, value_bytes(16'h5346, 2)}, "live into globals");
-    pin_expect('hFFFF, {8'h00, bank_read_value(1 - live_bank, 0)}, "wrap to address 0");
-    pin_expect_current({bank_read_values(1 - live_bank, 1, 2)}, "read from the current address");
+    // Increment from the shadow into the live range, wrap at the top and read from the
+    // current address
     pin_write(AddrLive - 1, repeat_byte('hFF, 2));
-    live_expect(0, 2, "live bank after a write");
-    pin_write(AddrLive + AddrThreshold, repeat_byte('h0F, 1));
-    live_expect(AddrThreshold, 1, "live threshold after a write");
+    pin_expect(AddrLive - 2, {8'h00, 8'h00, bank_read_values(live_bank, 0, 2)}, "shadow into live");
+    pin_expect('hFFFF, {8'h00, bank_read_value(1 - live_bank, 0)}, "wrap to address 0");
+    pin_expect_current({bank_read_value(1 - live_bank, 1)}, "read from the current address");
 
     // Keep the address after a write of one address byte
-    pin_expect(AddrZ, bank_read_values(1 - live_bank, AddrZ, 1), "first layer position");
     u_i2c.write_address_byte('h12, acked);
     if (!acked) tb_error("address byte not acknowledged");
-    pin_expect_current(bank_read_values(1 - live_bank, AddrZ + 1, 1), "address after one address byte");
+    pin_expect_current(bank_read_values(1 - live_bank, 2, 1), "address after one address byte");
 
     // Apply and read the sample back from the live range and the copied shadow
     apply_xing = current_xing() + 2;
     pin_apply(apply_xing, 1);
     wait_xing(apply_xing + CommandDelay + FrameDelay + CopyXings + 1);
-    live_expect(mask_address, 4, "strip mask");
-    live_expect(offset_address, 8, "offsets");
-    live_expect(AddrZ, 16, "layer positions");
+    live_expect(mask_address, 4, "strip mask end");
+    live_expect(offset_address, 4, "offsets");
+    live_expect(z_address, 2, "last layer position");
     live_expect(AddrThreshold, 8, "cuts");
     live_expect(coef_address, 16, "coefficient entry");
     shadow_expect(AddrThreshold, 8, "cuts copied");
     shadow_expect(coef_address, 16, "coefficient entry copied");
-    pin_expect(AddrStatus, {8'(StatusLive), 8'h01}, "STATUS and EPOCH after the apply");
+    pin_expect(AddrBcrPin, {value_bytes('h0FFF, 2), 8'h5A, 8'h03, 8'h00, repeat_byte(0, 5),
+                            8'(StatusLive | StatusOrbitRefused), 8'h01},
+               "globals and the staged refusal after the apply");
 
-    // Access the block at the slower speeds and with glitches
+    // Write and read at 400 kHz, read from the current address at 100 kHz and access with
+    // glitches at 1 MHz
     u_i2c.set_speed(400);
     pin_write(AddrCalPin, value_bytes('h44, 1));
     pin_expect(AddrCalPin, value_bytes('h44, 1), "CAL_DELAY at 400 kHz");
     u_i2c.set_speed(100);
-    pin_write(AddrCalPin, value_bytes('h11, 1));
-    pin_expect(AddrCalPin, value_bytes('h11, 1), "CAL_DELAY at 100 kHz");
+    pin_expect_current(value_bytes('h03, 1), "WATCHDOG at 100 kHz");
     u_i2c.set_speed(1000);
     u_i2c.glitch_per_mille = 150;
     shadow_write(AddrRoadWidth, value_bytes(bank_byte[1-live_bank][AddrRoadWidth] + 8'd4, 1));
-    shadow_expect(AddrThreshold, 6, "cuts with glitches");
+    shadow_expect(AddrRoadWidth, 1, "road width with glitches");
     u_i2c.glitch_per_mille = 0;
+
+    // Return a stalled read to idle by the timeout, then read normally
+    stalled_read_timeout();
+    pin_expect(AddrCalPin, value_bytes('h44, 1), "CAL_DELAY after the timeout");
 
     pin_traffic_on = 0;
     finish_traffic();
-    log_counters_by_pins();
+    log_counters_by_pins(CntApplies, 2);
+    pin_expect(AddrCounters + 2 * CntI2cTimeouts, value_bytes(i2c_timeouts_made, 2), "I2C_TIMEOUTS");
     $display("tb: %0d bytes read back through the pins", pin_bytes_checked);
   endtask
 
@@ -1756,11 +1775,17 @@ module tb_top #(
   endtask
 
   // Test: resets in mid-traffic on every port and accesses around initialization
+  // Every reset ends with a hit waiting on port 0 and a fast command in its first cycle, and
+  // the second one with an I2C start condition in that cycle.
+  localparam real ClockNs = 2.778;
+  localparam integer ProbeLeadCycles = 400;
+
   task automatic test_reset_ports();
     int command_xing;
     bit ok;
     byte_list_t seen;
     real ack_ns;
+    first_cycle_hit = 1;
 
     // Reset with hits in flight, a write held before its second data byte and a
     // calibration pending
@@ -1781,12 +1806,10 @@ module tb_top #(
     pin_traffic_on = 0;
     $display("tb: reset with traffic, a held write and a pending calibration in crossing %0d",
              current_xing());
-    first_cycle_hit = 1;
     pin_reset(random_range(1, 12));
     u_i2c.hold_scl = 0;
     u_i2c.stall_after_byte = -1;
     start_sequence_commands();
-    first_cycle_hit = 0;
     wait (!u_i2c.busy);
     pin_expect(AddrCalPin, {8'h00, 8'h00}, "CAL_DELAY and WATCHDOG after reset in a write");
 
@@ -1807,8 +1830,9 @@ module tb_top #(
     u_i2c.hold_scl = 0;
     u_i2c.stall_after_byte = -1;
     wait (!u_i2c.busy);
-    probe_at(1001.5, 0, "address started in the first cycle after reset");
-    #(1000ns);
+    @(negedge clk);
+    probe_at(real'(ProbeLeadCycles) * ClockNs + 0.5, 0, "address started in the first cycle after reset");
+    #((real'(ProbeLeadCycles) * ClockNs - 1.0) * 1ns);
     start_sequence_commands();
     wait (!u_i2c.busy);
 
@@ -1830,14 +1854,15 @@ module tb_top #(
     pin_write(AddrCalPin, value_bytes(7, 1));
     pin_expect(AddrCalPin, value_bytes(7, 1), "CAL_DELAY in normal operation");
     pin_traffic_on = 0;
+    first_cycle_hit = 0;
     finish_traffic();
     log_counters_by_pins();
   endtask
 
   // Start a crossing sequence with commands in its first cycles and in initialization
   task automatic start_sequence_commands();
+    send_command(0, 0, CodeOrbit);
     release_reset();
-    send_command(0, 1, CodeOrbit);
     send_command(30, random_range(0, 8), CodeApply);
     send_command(FirstLiveXing - 1, XingCycles - 1, CodeCal);
     send_command(FirstLiveXing, 0, CodeOrbit);

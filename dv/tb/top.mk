@@ -24,7 +24,7 @@ TOP_TESTS := \
   large:bcr_move:1 small:bcr_move:1 \
   large:orbit:1 small:orbit:1 \
   large:resync:1 small:resync:1 \
-  large:watchdog_burst:1 \
+  large:watchdog_burst:1 small:watchdog_burst:1 \
   large:watchdog_stall:1 small:watchdog_stall:1 \
   large:calibration:1 small:calibration:1 \
   large:epoch_resync:1 small:epoch_resync:1 \
