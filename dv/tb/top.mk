@@ -88,12 +88,10 @@ $(foreach run,$(TOP_LOSS_TESTS) $(TOP_EFFICIENCY_TESTS),$(eval $(call TOP_RUN_RU
 # the README's known issues. make test-known runs them and reports each one
 # without failing.
 TOP_KNOWN_FAILING := \
-  large:watchdog_stall:1 small:watchdog_stall:1 \
   large:upsets:1 small:upsets:1 \
   large:dr5_upsets:1 small:dr5_upsets:1 \
   small:loss:1 \
-  large:epoch_double:1 large:epoch_rewrite:1 \
-  large:regs:1 small:regs:1
+  large:epoch_double:1 large:epoch_rewrite:1
 TOP_CI_TESTS := $(filter-out $(TOP_KNOWN_FAILING),$(TOP_TESTS))
 
 test-top: $(foreach run,$(TOP_CI_TESTS),top-$(call top_name,$(run)))

@@ -114,9 +114,6 @@ or a weakness found so far. Tests that fail are listed in
 reports them without failing. Nothing here fails CI.
 
 - Top-level runs that fail today (`make test-known`):
-  - `watchdog_stall`: the test withholds one fit result by forcing the
-    fitter's output, which the fitter's own checker rejects
-    (`a_result_every_crossing`) before the watchdog is judged.
   - `upsets`: the coefficient checker's assertion that the scrub reads only
     in free cycles (`a_scrub_read_free`) fired during injection, because it
     also forbade the scrub's own write-back of the previous word in the same
@@ -141,9 +138,6 @@ reports them without failing. Nothing here fails CI.
     5.7 LSB) after the shadow rewrites take effect. The small build passes.
     Whether the rewritten coefficients still describe the layer positions
     the check fits with was not settled.
-  - `regs` (both builds) sends its register traffic at 100 kHz, 400 kHz and
-    1 MHz and did not finish within the time it was given here (more than 12
-    minutes per build), so its outcome is not known.
 - The epoch checker's bank check of strip-mask reads fails at epoch switches
   (a strip read from the other bank around the first crossing of an epoch).
   It is left out of every run unless `+epoch_mask_reads` is given, because it
@@ -168,6 +162,21 @@ reports them without failing. Nothing here fails CI.
   with `SIM_OPT=-O0`, because each builds a full testbench.
 - The I2C target's strap address is used without a synchronizer and must be
   static. The target has no upset-injection test.
+- `regs` samples each table instead of reading it whole, because one byte at
+  1 MHz costs 3,240 cycles, about a second of simulation in the large build.
+  For the same reason it reaches the I2C timeout by depositing the target's
+  timer 3,600 cycles short of 360,000 while a read is stalled, so the full
+  1 ms of the timeout runs only in the I2C unit test. The model leaves
+  uncompared a read whose fetch window holds an epoch switch, a copy or a
+  refused apply, and the `I2C_TIMEOUTS` and vote counters, which the
+  testbench checks.
+- `watchdog_stall` makes its stall by clearing one fit result in the framer's
+  voted entry-valid register (all three copies) after the result arrives and
+  before its frame is built. A crossing whose close never arrives is not made
+  at the top level, because holding a close would trip the merge checker's
+  deadline assertion, which has no name to switch off on its own. The
+  watchdog's check for a crossing without a close is therefore not run in a
+  top-level test.
 - The voter takes one vote cycle in four once its sweep credit reaches its
   limit, so sustained traffic above three clusters in four cycles for more
   than about 250 cycles loses vote capacity. Poisson mean 6 never reaches that
