@@ -164,6 +164,8 @@ reports them without failing. Nothing here fails CI.
   static. The target has no upset-injection test.
 - `regs` samples each table instead of reading it whole, because one byte at
   1 MHz costs 3,240 cycles, about a second of simulation in the large build.
+  It is still the longest top-level test, at 346 s of CPU in the large build
+  and 106 s in the small build (`make test`).
   For the same reason it reaches the I2C timeout by depositing the target's
   timer 3,600 cycles short of 360,000 while a read is stalled, so the full
   1 ms of the timeout runs only in the I2C unit test. The model leaves
