@@ -174,10 +174,10 @@ shadow, after an apply in the live range and
 in the copied shadow, read capture, increment
 across range boundaries, wrap,
 current-address reads, a wrong target
-address, a write and a read at 400 kHz, a
-read at 100 kHz, glitches, a stalled read
-returned to idle by the timeout, counters
-through the pins
+address, a write at 400 kHz, reads at
+100 kHz and 400 kHz, glitches, a stalled
+read returned to idle by the timeout,
+counters through the pins
 Reset alone, reset values through the pins      ``reset_alone``, both builds
 Reset with hits in flight, in a held I2C        ``reset_ports``, both builds
 write, with a calibration pending and while
