@@ -116,9 +116,6 @@ or a weakness found so far. Tests that fail are listed in
 reports them without failing. Nothing here fails CI.
 
 - Top-level runs that fail today (`make test-known`):
-  - `watchdog_stall`: the test withholds one fit result by forcing the
-    fitter's output, which the fitter's own checker rejects
-    (`a_result_every_crossing`) before the watchdog is judged.
   - `upsets`: the coefficient checker's assertion that the scrub reads only
     in free cycles (`a_scrub_read_free`) fired during injection, because it
     also forbade the scrub's own write-back of the previous word in the same
@@ -142,9 +139,6 @@ reports them without failing. Nothing here fails CI.
     mean 6, so this is the port bandwidth of the small build at that
     occupancy. The large build passes the same run with shadow writes
     through I2C active.
-  - `regs` (both builds) sends its register traffic at 100 kHz, 400 kHz and
-    1 MHz and did not finish within the time it was given here (more than 12
-    minutes per build), so its outcome is not known.
 - The full `make loss` and `make efficiency` runs were not repeated after the
   front-end model changed to deadline order and the loss run became strict
   about late drops. The figures in Results come from the earlier model.
@@ -167,6 +161,23 @@ reports them without failing. Nothing here fails CI.
   eqy partition does not see, so the table holds three waivers where the
   requirements allow two.
 - The I2C target has no upset-injection test of its own.
+- `regs` samples each table instead of reading it whole, because one byte at
+  1 MHz costs 3,240 cycles, about a second of simulation in the large build.
+  It is still the longest top-level test, at 346 s of CPU in the large build
+  and 106 s in the small build (`make test`).
+  For the same reason it reaches the I2C timeout by depositing the target's
+  timer 3,600 cycles short of 360,000 while a read is stalled, so the full
+  1 ms of the timeout runs only in the I2C unit test. The model leaves
+  uncompared a read whose fetch window holds an epoch switch, a copy or a
+  refused apply, and the `I2C_TIMEOUTS` and vote counters, which the
+  testbench checks.
+- `watchdog_stall` makes its stall by clearing one fit result in the framer's
+  voted entry-valid register (all three copies) after the result arrives and
+  before its frame is built. A crossing whose close never arrives is not made
+  at the top level, because holding a close would trip the merge checker's
+  deadline assertion, which has no name to switch off on its own. The
+  watchdog's check for a crossing without a close is therefore not run in a
+  top-level test.
 - The voter takes one vote cycle in four once its sweep credit reaches its
   limit, so sustained traffic above three clusters in four cycles for more
   than about 250 cycles loses vote capacity. Poisson mean 6 never reaches that
