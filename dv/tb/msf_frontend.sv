@@ -50,6 +50,12 @@ module msf_frontend #(
   int advanced_cycles;
   int largest_advance;
   int unmet_clusters;
+  int unmet_strips;
+  int unmet_proven;
+  int unmet_arrivals;
+  int delayed_clusters;
+  int delayed_cycles;
+  int replay_late_strips;
 
   // Cycles left between release and deadline, or the release for clusters sent late on purpose
   function automatic int urgency(cluster_t item);
@@ -73,7 +79,7 @@ module msf_frontend #(
 
   // Count on-time clusters of a port that miss their deadline with ready held high
   // The replay follows the same choice as the driver below, so it is exact while the
-  // block keeps ready high.
+  // block keeps ready high. It also leaves the strips it sends late in replay_late_strips.
   function automatic int replay_misses(int port);
     cluster_t items[$];
     int item_layer[$];
@@ -84,6 +90,7 @@ module msf_frontend #(
     int remaining = 0;
     int chosen;
     int earliest;
+    replay_late_strips = 0;
 
     // Copy the queues of the port's layers
     for (int local_layer = 0; local_layer < 2; local_layer++) begin
@@ -106,6 +113,7 @@ module msf_frontend #(
       foreach (items[i]) begin
         if (item_layer[i] == current_layer[port] && item_started[i]) begin
           strips_left[i]--;
+          if (on_time(items[i]) && now > items[i].deadline) replay_late_strips++;
           if (strips_left[i] == 0) begin
             remaining--;
             item_started[i] = 0;
@@ -140,6 +148,7 @@ module msf_frontend #(
       end
       item_started[chosen] = 1;
       strips_left[chosen]--;
+      if (on_time(items[chosen]) && now > items[chosen].deadline) replay_late_strips++;
       if (strips_left[chosen] == 0) begin
         remaining--;
         item_started[chosen] = 0;
@@ -149,16 +158,66 @@ module msf_frontend #(
     return misses;
   endfunction
 
+  // Tell whether no order at all can meet a deadline of a port
+  // Every interval from a possible start to the deadline must hold the strips that can start
+  // in it and are due by the deadline. A strip starts no earlier than its own crossing, or with
+  // keep_arrivals no earlier than its cluster's release. Failing that bound is independent of
+  // the order the model picks and of the rule that keeps a cluster's strips together.
+  function automatic bit beyond_bandwidth(int port, int deadline, bit keep_arrivals);
+    int now = int'(cycle_count);
+    int starts[$];
+    int demand;
+    int left;
+    int start;
+    starts.push_back(now);
+    for (int local_layer = 0; local_layer < 2; local_layer++) begin
+      int layer = 2 * port + local_layer;
+      if (layer >= NUM_LAYERS) continue;
+      foreach (layer_queue[layer][i]) begin
+        start = keep_arrivals ? layer_queue[layer][i].release_cycle :
+            layer_queue[layer][i].deadline - WindowLast;
+        if (start > now) starts.push_back(start);
+      end
+    end
+    foreach (starts[k]) begin
+      demand = 0;
+      for (int local_layer = 0; local_layer < 2; local_layer++) begin
+        int layer = 2 * port + local_layer;
+        if (layer >= NUM_LAYERS) continue;
+        foreach (layer_queue[layer][i]) begin
+          cluster_t item = layer_queue[layer][i];
+          if (!on_time(item) || item.deadline > deadline) continue;
+          start = keep_arrivals ? item.release_cycle : item.deadline - WindowLast;
+          if (start < now || (i == 0 && started[layer])) start = now;
+          if (start < starts[k]) continue;
+          left = (i == 0 && started[layer]) ? item.last_strip - next_strip[layer] + 1 :
+              item.last_strip - item.first_strip + 1;
+          demand += left;
+        end
+      end
+      if (demand > deadline - starts[k] + 1) return 1;
+    end
+    return 0;
+  endfunction
+
   // Queue one cluster for its layer
   // A cluster that would make its port miss a deadline is released earlier, down to the
   // start of its crossing, so the jitter is bounded by the time the port queue leaves.
+  // Failing that, a later release inside the window is tried, because a cluster started early
+  // holds its layer against a cluster of an older crossing that arrives during it. When no
+  // release meets every deadline, the one with the fewest late strips is kept, and those strips
+  // are counted as a bandwidth figure of the port.
   function automatic void push_cluster(int layer, int first_strip, int last_strip, int bcid,
                                        int bcr, int release_cycle, int deadline = NoDeadline);
     cluster_t item;
     int port = layer / 2;
     int position;
     int misses_before;
+    int late_before;
     int earliest_release;
+    int latest_release;
+    int best_release;
+    int best_late;
     int original_release = release_cycle;
 
     item.first_strip = first_strip;
@@ -171,6 +230,7 @@ module msf_frontend #(
     push_count++;
 
     misses_before = on_time(item) ? replay_misses(port) : 0;
+    late_before = replay_late_strips;
     position = layer_queue[layer].size();
     layer_queue[layer].push_back(item);
     if (!on_time(item)) return;
@@ -178,12 +238,41 @@ module msf_frontend #(
     // Pull the release earlier until the port meets every deadline again
     earliest_release = deadline - WindowLast;
     if (earliest_release < int'(cycle_count) + 1) earliest_release = int'(cycle_count) + 1;
-    while (replay_misses(port) > misses_before) begin
+    best_release = original_release;
+    best_late = -1;
+    while (replay_misses(port) > misses_before || replay_late_strips > late_before) begin
+      if (best_late < 0 || replay_late_strips < best_late) begin
+        best_release = layer_queue[layer][position].release_cycle;
+        best_late = replay_late_strips;
+      end
       if (layer_queue[layer][position].release_cycle <= earliest_release) begin
-        layer_queue[layer][position].release_cycle = original_release;
+
+        // Try later releases
+        latest_release = deadline - (last_strip - first_strip);
+        for (int later = original_release + 1; later <= latest_release; later++) begin
+          layer_queue[layer][position].release_cycle = later;
+          if (replay_misses(port) <= misses_before && replay_late_strips <= late_before) begin
+            delayed_clusters++;
+            delayed_cycles += later - original_release;
+            return;
+          end
+          if (replay_late_strips < best_late) begin
+            best_release = later;
+            best_late = replay_late_strips;
+          end
+        end
+
+        // Count what no release of this cluster can avoid
+        layer_queue[layer][position].release_cycle = earliest_release;
         unmet_clusters++;
+        unmet_strips += best_late - late_before;
+        if (beyond_bandwidth(port, deadline, 0)) unmet_proven++;
+        if (beyond_bandwidth(port, deadline, 1)) unmet_arrivals++;
+        layer_queue[layer][position].release_cycle = best_release;
         $display("frontend: port %0d cannot meet deadline %0d of a cluster pushed in cycle %0d",
                  port, deadline, cycle_count);
+        $display("frontend: %0d strips of port %0d will leave after their window",
+                 best_late - late_before, port);
         return;
       end
       layer_queue[layer][position].release_cycle--;
@@ -218,7 +307,13 @@ module msf_frontend #(
              late_strips, advanced_clusters);
     $display("frontend: %0d cycles of jitter removed, at most %0d from one cluster",
              advanced_cycles, largest_advance);
+    $display("frontend: %0d clusters released later to meet every deadline, by %0d cycles",
+             delayed_clusters, delayed_cycles);
     $display("frontend: %0d clusters whose port could not meet the deadline", unmet_clusters);
+    $display("frontend: %0d of them in any order with their arrivals, %0d even without jitter",
+             unmet_arrivals, unmet_proven);
+    $display("frontend: %0d strips that the ports cannot carry within their window",
+             unmet_strips);
   endfunction
 
   initial begin
@@ -233,6 +328,12 @@ module msf_frontend #(
     advanced_cycles = 0;
     largest_advance = 0;
     unmet_clusters = 0;
+    unmet_strips = 0;
+    unmet_proven = 0;
+    unmet_arrivals = 0;
+    delayed_clusters = 0;
+    delayed_cycles = 0;
+    replay_late_strips = 0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       current_layer[port] = -1;
       transfers[port] = 0;

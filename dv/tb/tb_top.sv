@@ -849,7 +849,13 @@ module tb_top #(
   // Test: Poisson occupancy with no loss
   task automatic test_loss();
     int count;
+    int strips_sent = 0;
     bit writes_done = 0;
+    real mean = 6.0;
+
+    // Take a lower occupancy only when asked, to find where a build stops losing hits
+    void'($value$plusargs("loss_mean=%f", mean));
+    $display("tb: Poisson mean %.2f clusters per crossing", mean);
 
     // Keep shadow table writes going over I2C for the whole run
     fork
@@ -862,7 +868,7 @@ module tb_top #(
     for (int xing = FirstTrafficXing; xing < FirstTrafficXing + crossings; xing++) begin
       wait_xing(xing);
       // Draw a Poisson cluster count and let a track supply some of them
-      count = poisson(6.0);
+      count = poisson(mean);
       if (count >= NUM_LAYERS && chance(500)) begin
         send_track(xing, 0, 0, 1);
         count -= NUM_LAYERS;
@@ -880,6 +886,11 @@ module tb_top #(
         tb_error($sformatf("port %0d held for %0d cycles", port, u_frontend.longest_stall[port]));
     end
     u_frontend.report();
+    for (int port = 0; port < NUM_PORTS; port++) strips_sent += u_frontend.transfers[port];
+    $display("tb: loss at mean %.2f: %0d strips sent, %0d late by port bandwidth, %0d sent late",
+             mean, strips_sent, u_frontend.unmet_strips, u_frontend.late_strips);
+    $display("tb: loss at mean %.2f: %0d late and %0d out-of-window hits dropped by the block",
+             mean, counter(CntLate), counter(CntOutOfWindow));
     if (u_frontend.late_strips != 0 || u_frontend.unmet_clusters != 0) begin
       tb_error($sformatf("front end missed its window: %0d strips, %0d clusters",
                          u_frontend.late_strips, u_frontend.unmet_clusters));

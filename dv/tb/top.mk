@@ -115,3 +115,13 @@ loss: $(foreach run,$(TOP_LOSS_TESTS),top-$(call top_name,$(run))-full)
 
 efficiency: $(foreach run,$(TOP_EFFICIENCY_TESTS),top-$(call top_name,$(run))-full)
 	@echo "efficiency: passed"
+
+# Small-build loss runs below the target occupancy, as Poisson means in LOSS_MEANS
+LOSS_MEANS ?= 5 5.5
+LOSS_OCCUPANCY_CROSSINGS ?= 100000
+
+$(foreach mean,$(LOSS_MEANS),$(eval $(call TOP_RUN_RULE,small,loss,1,small-loss-1-mean$(mean),+crossings=$(LOSS_OCCUPANCY_CROSSINGS) +loss_mean=$(mean))))
+
+.PHONY: loss-occupancy
+loss-occupancy: $(foreach mean,$(LOSS_MEANS),top-small-loss-1-mean$(mean))
+	@echo "loss-occupancy: passed"
