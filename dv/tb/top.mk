@@ -91,7 +91,6 @@ TOP_KNOWN_FAILING := \
   large:watchdog_stall:1 small:watchdog_stall:1 \
   large:upsets:1 small:upsets:1 \
   large:dr5_upsets:1 small:dr5_upsets:1 \
-  small:loss:1 \
   large:epoch_double:1 large:epoch_rewrite:1 \
   large:regs:1 small:regs:1
 TOP_CI_TESTS := $(filter-out $(TOP_KNOWN_FAILING),$(TOP_TESTS))
@@ -117,7 +116,7 @@ efficiency: $(foreach run,$(TOP_EFFICIENCY_TESTS),top-$(call top_name,$(run))-fu
 	@echo "efficiency: passed"
 
 # Small-build loss runs below the target occupancy, as Poisson means in LOSS_MEANS
-LOSS_MEANS ?= 5 5.5
+LOSS_MEANS ?= 5 5.25
 LOSS_OCCUPANCY_CROSSINGS ?= 100000
 
 $(foreach mean,$(LOSS_MEANS),$(eval $(call TOP_RUN_RULE,small,loss,1,small-loss-1-mean$(mean),+crossings=$(LOSS_OCCUPANCY_CROSSINGS) +loss_mean=$(mean))))

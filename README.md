@@ -96,15 +96,20 @@ Figures come from the make targets named in each row, on the builds named.
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
 | Latency | segment of crossing n in the frame of n + 14 | every frame of every top-level test, checked by the receiver model and the reference model | `make test`, `make loss` |
-| Loss, large build | no hit lost at Poisson mean 6 over 100,000 crossings | earlier front-end model: 0 queue drops, 0 forced closes, 0 hit-buffer overflows, no cycle with a port held back, 252 of about 1.2 million strips delivered late by the model itself. Current model, 4,000 crossings with I2C shadow writes: no hit lost | `make loss`, `make test` |
-| Hit-buffer overflow, small build | none over 100,000 crossings | 0 | `make loss` |
+| Loss, large build | no hit lost at Poisson mean 6 over 100,000 crossings, with I2C shadow writes | 1,200,725 strips sent, none late by port bandwidth or sent late, 0 late and 0 out-of-window hits, 0 queue drops, forced closes, hit-buffer overflows and parity drops, no port held back, no vote cycle lost to the sweep | `make loss` |
+| Loss, small build | as above | 1,197,800 strips sent, 8 (6 clusters) that its two ports cannot carry within the window, all 8 dropped as late hits as the reference model predicts, no other drop, no port held back, no vote cycle lost (fails, see known issues) | `make loss` |
+| Loss, small build, lower occupancy | none (measures the bandwidth limit) | Poisson mean 5: 1,000,094 strips, no hit lost. Mean 5.25: 1,049,281 strips, no hit lost | `make loss-occupancy` |
+| Loss, small build, mean 5.5 | none (measures the bandwidth limit) | 1,099,746 strips, 13 (7 clusters) late by port bandwidth and dropped as late hits | `make loss-occupancy LOSS_MEANS=5.5` |
 | Efficiency, large build | at least 98% | 100.00% (10,000 of 10,000 tracks) | `make efficiency` |
-| Efficiency, small build | at least 98% | 99.39% (9,939 of 10,000 tracks) | `make efficiency` |
-| Fit accuracy | within 1 LSB of NumPy | worst 0.53 LSB slope, 0.50 LSB intercept over 88,000 segments | `make efficiency`, `make loss` |
+| Efficiency, small build | at least 98% | 99.36% (9,936 of 10,000 tracks) | `make efficiency` |
+| Fit accuracy | within 1 LSB of NumPy | worst 0.525 LSB slope, 0.500 LSB intercept over 88,072 segments of both builds | `make efficiency`, `make loss` |
 | Frames against the reference model | bit for bit | every frame of every top-level run in `make test` matches | `make test` |
 | Synthesis, large build (before voting and SECDED) | 360 MHz on ASAP7 | 826,556 cells, 96,812 flops, 136 macros, worst setup slack +1,142 ps at the slow corner before placement, 0 of 107,692 endpoints failing | `make synth` |
 
 The loss and efficiency measures are defined in `doc/verification.rst`.
+Because `make loss` stops at the failed simulation of the small build, the
+reference model's figures for that run (late hits, frames and fit) were
+taken by running `dv/model/msf_check.py` on its run log.
 
 ## Known issues
 
@@ -125,12 +130,6 @@ reports them without failing. Nothing here fails CI.
   - `dr5_upsets`: the voter's parity-checked pipeline fields have no
     backdoor names in `doc/design.rst`, so they are not injected, and the
     queue-entry parity drops did not match the entries hit.
-  - `loss` in the small build: the front-end model, sending each port in
-    deadline order, still missed the window with 1 strip in 4,000 crossings,
-    which the block counts as late. Two ports carry four layers at Poisson
-    mean 6, so this is the port bandwidth of the small build at that
-    occupancy. The large build passes the same run with shadow writes
-    through I2C active.
   - `epoch_double` in the large build: after the refused second apply, a
     third apply through the command port was not taken (`STATUS` reads 0x01
     and `EPOCH` 1 where 0x00 and 2 were expected). The small build passes.
@@ -149,9 +148,21 @@ reports them without failing. Nothing here fails CI.
   It is left out of every run unless `+epoch_mask_reads` is given, because it
   was not settled whether the intake or the checker's matching of reads to
   hits is wrong. Its other checks run in every top-level test.
-- The full `make loss` and `make efficiency` runs were not repeated after the
-  front-end model changed to deadline order and the loss run became strict
-  about late drops. The figures in Results come from the earlier model.
+- Bandwidth limit of the small build: its two ports carry four layers and
+  cannot carry every strip within its window at Poisson mean 6, so `make
+  loss` fails for the small build. Over 100,000 crossings the front-end
+  model, sending in deadline order and free to move a cluster's release
+  anywhere inside its window, could not deliver 8 of 1,197,800 strips (6
+  clusters) in time. Each of those clusters fails a bound that no sending
+  order meets, because more strips were due by its deadline than the port
+  had cycles after the start of their crossings. The block dropped exactly
+  those 8 as late hits, as the reference model predicts, and lost nothing
+  else. With seed 1 the small build loses no hit over 100,000 crossings at
+  means 5 and 5.25 (`make loss-occupancy`), and it loses 13 strips at mean
+  5.5 (`make loss-occupancy LOSS_MEANS=5.5`), in 7 clusters that each fail
+  the same bound.
+  Each mean draws its own traffic, so the limit was found for that seed
+  only.
 - Synthesis (`make synth`) ran on the RTL before voting, SECDED and the
   command, I2C and watchdog units were added. It has not been repeated, so
   the flop count, the three-flops-per-voted-bit check and timing of the new
