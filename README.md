@@ -42,7 +42,7 @@ The test command is `.ci/run`. It runs these targets:
 | `make lint` | Verilator `-Wall` and slang on both builds, and a C syntax check of `sw/msf_regs.h` |
 | `make test` | model self-test, unit tests, top-level tests of both builds |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
-| `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (25 rows, 2 proved equivalent, 1 waived) |
+| `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (23 rows, 1 proved equivalent, 1 waived) |
 
 Longer runs are `make loss` and `make efficiency`. `make synth` synthesizes
 the large build on ASAP7 through the OpenROAD flow (`FLOW_HOME` must point at
@@ -62,7 +62,9 @@ build.
 - Hough voter with one lane per slope bin, a three-stage read-modify-write
   per lane into dual-port RAM with forwarding at distances one and two, tags,
   cell parity and a paced background sweep that keeps every word within the
-  tag lifetime. Address, bank and write enable carry parity.
+  tag lifetime. Every lane stage checks the parity of its crossing, bank,
+  address and write-enable fields and drops and counts a failing operation,
+  and the merge output and the crossing pipelines beside the lanes are voted.
 - Candidate collector with two slots per lane and crossing, 3x3 ghost
   removal and top-K ranking, one crossing per cycle.
 - Fitter with roads centred on the bin, the nearest hit per layer chosen in
@@ -125,11 +127,20 @@ reports them without failing. Nothing here fails CI.
   - `upsets`: the coefficient checker's assertion that the scrub reads only
     in free cycles (`a_scrub_read_free`) fired during injection, because it
     also forbade the scrub's own write-back of the previous word in the same
-    cycle. The assertion was corrected, and the run has not been repeated
-    since.
-  - `dr5_upsets`: the voter's parity-checked pipeline fields have no
-    backdoor names in `doc/design.rst`, so they are not injected, and the
-    queue-entry parity drops did not match the entries hit.
+    cycle. The assertion was corrected. The small build was run again after
+    the merge, voter and hit-buffer voting changes: `VOTE_MISMATCHES`,
+    `ECC_CORRECTED` and the merge, voter and counter unit counts match the
+    upsets injected, but the injector has no unit counter for the hit
+    buffer's voted overflow report (3 of 2,000 upsets not injected) and
+    books upsets in the I2C target's `u_timer` to `VOTES_TIMER` (9 more
+    expected there and 9 fewer in `VOTES_I2C` than counted). The large build
+    was not run.
+  - `dr5_upsets`: the queue-entry parity drops did not match the entries
+    hit, and the test does not yet inject the voter's checked pipeline
+    fields, whose backdoor names are now listed in `doc/design.rst`. After
+    the merge began to drop every failing head at once, the small build
+    counted 131 parity drops for 295 queue entries hit, which was not
+    explained. The large build was not run.
   - `epoch_double` in the large build: after the refused second apply, a
     third apply through the command port was not taken (`STATUS` reads 0x01
     and `EPOCH` 1 where 0x00 and 2 were expected). The small build passes.
@@ -166,13 +177,11 @@ reports them without failing. Nothing here fails CI.
 - Synthesis (`make synth`) ran on the RTL before voting, SECDED and the
   command, I2C and watchdog units were added. It has not been repeated, so
   the flop count, the three-flops-per-voted-bit check and timing of the new
-  logic are not measured. The voter lane now decodes the selected offset
-  codeword in the same cycle as its subtract, and the fast-command decoder
-  has no input register, both untimed.
-- The merge's output register (cluster crossing and bank) is neither voted
-  nor parity-checked, so an upset there can move one cluster into another
-  crossing. The intake's close-marker crossing fields before the entry
-  parity are also unprotected.
+  logic are not measured. The fast-command decoder has no input register,
+  and the voter lane's split of the offset decode and the subtract into two
+  stages is not timed either.
+- The intake's close-marker crossing fields before the entry parity are
+  unprotected.
 - Five planted-fault rows (M03, M06, M11, M12, M13) left the table because
   voting rewrote their lines. No replacement rows have been drawn, and the
   new command, watchdog and I2C units have none. Planted-fault runs build
@@ -185,8 +194,13 @@ reports them without failing. Nothing here fails CI.
   limit, and the loss run fails on any such cycle.
 - In the merge a close marker at a port head costs that port one pop cycle, so
   a single busy port loses about one cluster cycle per crossing.
-- `CELL_PARITY_ERRORS` and `PIPE_PARITY_DROPS` count at most one event per
-  cycle although several lanes can fail in the same cycle.
+- The voter's per-group and total count registers, which carry
+  `PIPE_PARITY_DROPS`, `CELL_PARITY_ERRORS` and the voter's share of
+  `ECC_UNCORRECTABLE` and `VOTES_VOTER` to the counters, are not voted. An
+  upset there changes one count and nothing else.
+- `VOTES_MERGE`, `VOTES_VOTER` and `VOTES_COUNTERS` count every register
+  corrected, while the other `VOTES_` counters still count cycles, so two
+  upsets in one other unit in the same cycle count once.
 - A cluster dropped after its crossing's frame has left (possible only under
   sustained overload) is counted but flags no frame.
 - Coverage and formal targets are not yet part of the flow, and `make pnr` has
