@@ -89,8 +89,7 @@ $(foreach run,$(TOP_LOSS_TESTS) $(TOP_EFFICIENCY_TESTS),$(eval $(call TOP_RUN_RU
 # without failing.
 TOP_KNOWN_FAILING := \
   large:upsets:1 small:upsets:1 \
-  large:dr5_upsets:1 small:dr5_upsets:1 \
-  small:loss:1
+  large:dr5_upsets:1 small:dr5_upsets:1
 TOP_CI_TESTS := $(filter-out $(TOP_KNOWN_FAILING),$(TOP_TESTS))
 
 test-top: $(foreach run,$(TOP_CI_TESTS),top-$(call top_name,$(run)))
@@ -112,3 +111,13 @@ loss: $(foreach run,$(TOP_LOSS_TESTS),top-$(call top_name,$(run))-full)
 
 efficiency: $(foreach run,$(TOP_EFFICIENCY_TESTS),top-$(call top_name,$(run))-full)
 	@echo "efficiency: passed"
+
+# Small-build loss runs below the target occupancy, as Poisson means in LOSS_MEANS
+LOSS_MEANS ?= 5 5.25
+LOSS_OCCUPANCY_CROSSINGS ?= 100000
+
+$(foreach mean,$(LOSS_MEANS),$(eval $(call TOP_RUN_RULE,small,loss,1,small-loss-1-mean$(mean),+crossings=$(LOSS_OCCUPANCY_CROSSINGS) +loss_mean=$(mean))))
+
+.PHONY: loss-occupancy
+loss-occupancy: $(foreach mean,$(LOSS_MEANS),top-small-loss-1-mean$(mean))
+	@echo "loss-occupancy: passed"
