@@ -212,7 +212,13 @@ with at least that many, and sends each cluster with an arrival jitter of 0 to
 deadline order. When a new cluster would make its port miss a deadline, even
 in that order, its release is moved earlier, down to the start of its
 crossing, so the jitter is bounded by the time the port's queue leaves it and
-the model keeps its own lateness contract. Shadow writes of offsets, mask bytes
+the model keeps its own lateness contract. When no earlier release meets
+every deadline, the model also tries later releases inside the window. A
+cluster that no release can deliver in time is counted, and the model checks
+it against a bound that no sending order can beat: more strips due by its
+deadline than the port has cycles since their crossings began. Such a strip
+is a bandwidth limit of the build, not a fault of the front-end model. Shadow
+writes of offsets, mask bytes
 and coefficient entries run over I2C at 1 MHz for the whole run, with the
 scrub enabled.
 
@@ -227,6 +233,10 @@ The run fails on any of these:
 
 The run reports how many clusters the front-end model released earlier and
 by how many cycles in total.
+
+The Poisson mean comes from ``+loss_mean`` (6 unless given). ``make
+loss-occupancy`` runs the small build over 100,000 crossings at each mean in
+``LOSS_MEANS`` (5 and 5.25 unless given).
 
 Efficiency. A track that hits at least 6 of 8 layers (3 of 4 in the small
 build) counts as found when one segment of its crossing was fitted to at least

@@ -44,7 +44,8 @@ The test command is `.ci/run`. It runs these targets:
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
 | `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (34 rows, 1 proved equivalent, 3 waived) |
 
-Longer runs are `make loss` and `make efficiency`. `make synth` synthesizes
+Longer runs are `make loss`, `make efficiency` and `make loss-occupancy`
+(the small build's loss run below the target occupancy). `make synth` synthesizes
 the large build on ASAP7 through the OpenROAD flow (`FLOW_HOME` must point at
 it) and writes per-unit cells, flops, macros and the worst setup paths to
 `build/synth/report.txt`, and `make synth-small` does the same for the small
