@@ -154,11 +154,17 @@ reports them without failing. Nothing here fails CI.
   the same bound.
   Each mean draws its own traffic, so the limit was found for that seed
   only.
-- Synthesis (`make synth`) ran on the RTL before voting, SECDED and the
-  command, I2C and watchdog units were added. It has not been repeated, so
-  the flop count, the three-flops-per-voted-bit check and timing of the new
-  logic are not measured. The voter lane's split of the offset decode and
-  the subtract into two stages is not timed either.
+- Synthesis (`make synth`) last finished on the RTL before voting, SECDED
+  and the command, I2C and watchdog units were added, so the flop count, the
+  three-flops-per-voted-bit check and the timing of the new logic are not
+  measured. It was started again on the voted, SECDED-protected RTL. The
+  first run stopped because the offset table with its check bits (19,456
+  bits) exceeded the flow's memory limit, which `syn/config.mk` now sets
+  above it. In the second run the ABC mapping of `msf_config`, whose netlist
+  is about 860,000 lines of BLIF, had not finished after 100 minutes, and the
+  run was stopped. The voter lane's split of the offset decode and the
+  subtract into two stages and the command input register are therefore not
+  timed either.
 - The intake's capture, request and cluster stages vote the close path but
   not the hit's own crossing, bank or BCID history copy, so an upset there
   can move one accepted hit into another crossing of its window.
