@@ -78,6 +78,12 @@ Record                                                     Written when
                                                            hexadecimal)
 ``C <option>``                                             a check option of the test: ``noframes``
                                                            (overflow tests), ``efficiency``, ``fit``
+``E <xing>``                                               an upset hit state owned by crossing xing, whose
+                                                           frame may then differ from the model
+``Y <index>``                                              an upset must advance counter index (decimal) by
+                                                           one
+``X <index>``                                              counter index (decimal) is not predicted in this
+                                                           run
 =========================================================  ===================================================
 
 The model decodes the ``K`` records as the decoder must. It takes from them the
@@ -227,24 +233,45 @@ intercept in units of their least significant bits.
 
 Upsets. The ``upsets`` test injects 2,000 single-bit upsets during random
 traffic, alternating between one copy of a voted register and one bit of an
-ECC-protected table word (strip masks, offsets and coefficient sets, either
-bank). The checker bound to every ``msf_tmr_reg`` enters its register in the
-injector's list, so every voted register in the design can be hit without a
-list kept by hand. A table word is hit again only after the scrub has written
-it back. Every frame must match the model bit for bit. ``VOTE_MISMATCHES``
-must equal the voted upsets, each ``VOTES_`` counter the upsets in its own
-unit, and ``ECC_CORRECTED`` the table upsets, with ``ECC_UNCORRECTABLE`` at
-zero.
+ECC-protected table word. The voted registers are visited in a shuffled
+order, so that each pass hits every register once, and a register takes
+copies a, b and c on its successive passes. The table upsets take the strip
+masks, offsets and coefficient sets of bank 0 and bank 1 in turn. The checker
+bound to every ``msf_tmr_reg`` enters its register in the injector's list, and
+the test compares that list, with widths, against the voted-register tables
+of the design document, so a register missing from either side fails the run.
+A table word is hit again only after the scrub has written it back. Every
+frame must match the model bit for bit.
+
+Every upset writes a ``Y`` record for each counter it must advance, following
+the counting rules of the interface specification: ``VOTE_MISMATCHES`` and the
+unit's own ``VOTES_`` counter for a voted upset, ``ECC_CORRECTED`` for a table
+word and ``QUEUE_PARITY_DROPS`` for a queue entry. In a run with upset
+records the checker requires ``QUEUE_PARITY_DROPS`` to ``ECC_UNCORRECTABLE``
+and every ``VOTES_`` counter to equal their ``Y`` counts exactly, except a
+counter named by an ``X`` record. The testbench checks the same counts at the
+end of the run.
 
 The ``accumulator_upsets`` test flips 300 bits of accumulator words. The cell
 belongs to the latest crossing with its bank and tag, and the run log names
 that crossing when it can still be open. Its frame may differ from the model,
-and every other frame must match bit for bit. The ``dr5_upsets`` test flips
-300 bank, sequence, marker or parity bits of port queue entries behind the
-head. Each such entry must be dropped and counted in ``QUEUE_PARITY_DROPS``,
-and only the entry's own crossing may differ. The voter's parity-covered
-pipeline fields have no backdoor names in the design, so they are not
-injected, and the test fails until they have.
+and every other frame must match bit for bit. ``CELL_PARITY_ERRORS`` is not
+predicted exactly, because a write already in flight can overwrite a flipped
+cell before it is counted, and a bad cell may wait one sweep pass, which
+outlasts the end of the run. It must not exceed the cells hit.
+
+The ``dr5_upsets`` test alternates between two kinds of upset, 150 each. One
+flips a bank, sequence, marker or parity bit of a port queue entry behind the
+head. A monitor bound to each intake port follows the entry to the merge, and
+a monitor bound to the merge records its parity drops. Every entry that
+leaves its port with bad parity must be dropped and counted in
+``QUEUE_PARITY_DROPS``, and an entry that leaves its port unflipped (the flip
+landed after the queue had copied the entry towards its head) expects no
+drop. The other flips one bit of a parity-checked stage register of a voter
+lane (the read, modify and write stage fields and their parity bits), taking
+the fields in turn. Each must count exactly once in ``PIPE_PARITY_DROPS``. In
+both cases the run log names the crossing of the entry or of the operation in
+the stage, and only that crossing may differ from the model.
 
 Invariants. Two checkers run in every top-level test. The voting checker,
 bound to ``msf_tmr_reg``, requires that the output is the bitwise vote of the

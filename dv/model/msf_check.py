@@ -33,6 +33,9 @@ EPOCH_REGISTER = 0x8011
 READ_WINDOW_XINGS = 400
 COMMAND_COUNTERS = (RESYNCS, WATCHDOG_RESYNCS, FCMD_CORRECTED, FCMD_DROPPED, ORBITS, ORBIT_ERRORS)
 
+# Counters of parity drops, corrections and votes, which the upset records predict
+UPSET_COUNTERS = tuple(range(6, 12)) + tuple(range(20, 31))
+
 
 class LogError(Exception):
     """A run log record that cannot be used."""
@@ -56,6 +59,9 @@ class Run:
         self.stores = []
         self.reads = []
         self.upsets = set()
+        self.upset_counts = {}
+        self.unpredicted = set()
+        self.upset_records = False
 
 
 class Log:
@@ -140,6 +146,16 @@ def parse_log(path, build):
                     current.withheld.append(int(fields[1]))
                 elif tag == "E" and len(fields) == 2:
                     current.upsets.add(int(fields[1]))
+                    current.upset_records = True
+                elif tag in ("Y", "X") and len(fields) == 2:
+                    counter = int(fields[1])
+                    if counter not in UPSET_COUNTERS:
+                        raise LogError("not an upset counter")
+                    if tag == "Y":
+                        current.upset_counts[counter] = current.upset_counts.get(counter, 0) + 1
+                    else:
+                        current.unpredicted.add(counter)
+                    current.upset_records = True
                 elif tag in ("S", "Q") and len(fields) == 5:
                     access = (int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4], 16))
                     if not 0 <= access[1] < msf.XING_CYCLES or not 0 <= access[2] <= 0xFFFF \
@@ -387,6 +403,12 @@ class Checker:
                 low, high = expected[counter]
                 expected[counter] = (max(0, low - spread), min(high + spread, limit))
 
+        # Each upset record adds one to its counter, and a run with upsets expects no other count
+        if run.upset_records:
+            for counter in UPSET_COUNTERS:
+                if counter not in run.unpredicted:
+                    expected[counter] = exact(run.upset_counts.get(counter, 0))
+
         for counter in sorted(seen):
             name = msf.COUNTER_NAMES[counter]
             value = seen[counter]
@@ -402,6 +424,8 @@ class Checker:
                 self.counter_mismatches += 1
                 self.fail(f"run {index}: counter {name} = {value}, expected {text}")
         required = REQUIRED_COUNTERS + ((APPLIES, APPLIES_REFUSED) if run.applies else ())
+        if run.upset_records:
+            required += tuple(counter for counter in UPSET_COUNTERS if counter not in run.unpredicted)
         if run.transfers or run.withheld:
             required += (APPLIES, APPLIES_REFUSED) + COMMAND_COUNTERS
         for counter in required:

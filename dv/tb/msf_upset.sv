@@ -12,7 +12,7 @@ package msf_upset_pkg;
   int pending_bit = 0;
   int differences_seen = 0;
 
-  // RAMs and port queues, enrolled by their hooks
+  // RAMs, enrolled by their hooks
   string ram_path[$];
   int ram_width[$];
   int ram_depth[$];
@@ -27,6 +27,27 @@ package msf_upset_pkg;
   int pending_offset = 0;
   int pending_field_bit = 0;
   bit queue_flipped = 0;
+  int flipped_slot = 0;
+  int flipped_level = 0;
+  int flipped_used = 0;
+  string flipped_port;
+
+  // Entries seen leaving each port, and parity drops seen at the merge
+  int pop_cycle[$];
+  int pop_port[$];
+  bit pop_bad[$];
+  logic [63:0] pop_entry[$];
+  int parity_drop_cycle[$];
+  int intake_ports = 0;
+  string port_path[$];
+
+  // Voter lanes, enrolled by their hooks
+  string lane_path[$];
+  int pending_lane = -1;
+  int pending_lane_field = 0;
+  int pending_lane_bit = 0;
+  int lane_stage = 0;
+  logic lane_stage_valid = 0;
 
   function automatic int enroll(string path, int width);
     voted_path.push_back(path);
@@ -44,6 +65,17 @@ package msf_upset_pkg;
     ram_width.push_back(width);
     ram_depth.push_back(depth);
     return ram_path.size() - 1;
+  endfunction
+
+  function automatic int enroll_lane(string path);
+    lane_path.push_back(path);
+    return lane_path.size() - 1;
+  endfunction
+
+  function automatic int enroll_port(string path);
+    port_path.push_back(path);
+    intake_ports++;
+    return intake_ports - 1;
   endfunction
 
 endpackage
@@ -80,8 +112,9 @@ bind msf_ram_1r1w msf_ram_upset_hook #(
 );
 
 // Flip hook for the port queues
-// It flips a protected field (bank, seq_number, marker or parity) of an entry behind the head,
-// so the entry is still queued when the merge checks it.
+// The flip lands in a protected field (bank, sequence, marker or parity) of an entry behind the
+// head, so the entry is still queued when the merge checks it. The entry monitor below confirms
+// that every flipped entry reaches the merge.
 module msf_queue_upset_hook #(
     parameter CENT_W = 12
 ) (
@@ -94,8 +127,14 @@ module msf_queue_upset_hook #(
   int index;
   int level;
   int slot;
+  string port_path;
+  string suffix = ".u_queue.u_upset_hook";
 
-  initial index = msf_upset_pkg::enroll_queue($sformatf("%m"));
+  initial begin
+    index = msf_upset_pkg::enroll_queue($sformatf("%m"));
+    port_path = $sformatf("%m");
+    port_path = port_path.substr(0, port_path.len() - suffix.len() - 1);
+  end
 
   always @(negedge clk) begin
     if (msf_upset_pkg::pending_queue == index) begin
@@ -108,6 +147,11 @@ module msf_queue_upset_hook #(
         msf_port_queue.mem[slot][FIELD_LSB+msf_upset_pkg::pending_field_bit%FIELD_BITS] =
             ~msf_port_queue.mem[slot][FIELD_LSB+msf_upset_pkg::pending_field_bit%FIELD_BITS];
         msf_upset_pkg::queue_flipped = 1;
+        msf_upset_pkg::flipped_slot = slot;
+        msf_upset_pkg::flipped_level = level;
+        msf_upset_pkg::flipped_used = (int'(msf_port_queue.u_wr_ptr.q) - int'(msf_port_queue.u_rd_ptr.q) +
+                                       `MSF_FIFO_DEPTH) % `MSF_FIFO_DEPTH;
+        msf_upset_pkg::flipped_port = port_path;
       end
       msf_upset_pkg::pending_queue = -1;
     end
@@ -120,6 +164,145 @@ bind msf_port_queue msf_queue_upset_hook #(
 ) u_upset_hook (
     .clk(clk)
 );
+
+// Entries leaving an intake port
+module msf_entry_monitor #(
+    parameter ENTRY_W = 24
+) (
+    input               clk,
+    input               rst,
+    input               head_valid,
+    input               head_pop,
+    input [ENTRY_W-1:0] head_entry
+);
+
+  localparam CENT_W = ENTRY_W - 12;
+
+  int port;
+  int cycle = 0;
+  string port_path;
+  string suffix = ".u_entry_monitor";
+  wire parity_bad = head_entry[CENT_W+11] != ^head_entry[CENT_W+10:CENT_W+1];
+
+  initial begin
+    port_path = $sformatf("%m");
+    port = msf_upset_pkg::enroll_port(port_path.substr(0, port_path.len() - suffix.len() - 1));
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (head_valid && head_pop) begin
+        msf_upset_pkg::pop_cycle.push_back(cycle);
+        msf_upset_pkg::pop_port.push_back(port);
+        msf_upset_pkg::pop_bad.push_back(parity_bad);
+        msf_upset_pkg::pop_entry.push_back(64'(head_entry));
+      end
+    end
+  end
+
+endmodule
+
+bind msf_intake_port msf_entry_monitor #(
+    .ENTRY_W($bits(head_entry))
+) u_entry_monitor (
+    .clk(clk),
+    .rst(rst),
+    .head_valid(head_valid),
+    .head_pop(head_pop),
+    .head_entry(head_entry)
+);
+
+// Parity drops reported by the merge
+module msf_parity_drop_monitor #(
+    parameter COUNT_W = 3
+) (
+    input               clk,
+    input               rst,
+    input [COUNT_W-1:0] parity_drop_count
+);
+
+  int cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      for (int drop = 0; drop < int'(parity_drop_count); drop++) begin
+        msf_upset_pkg::parity_drop_cycle.push_back(cycle);
+      end
+    end
+  end
+
+endmodule
+
+bind msf_merge msf_parity_drop_monitor #(
+    .COUNT_W($bits(parity_drop_count))
+) u_parity_drop_monitor (
+    .clk(clk),
+    .rst(rst),
+    .parity_drop_count(parity_drop_count)
+);
+
+// Flip hook for the parity-checked stage fields of a voter lane
+// Field f of the list below takes one bit of one register, and the hook reports the stage's
+// valid bit before the flip, so the injector names a crossing only for a live operation.
+module msf_lane_upset_hook (
+    input clk
+);
+
+  localparam int NumFields = 19;
+
+  int index;
+  int field;
+  int bit_index;
+
+  initial index = msf_upset_pkg::enroll_lane($sformatf("%m"));
+
+  always @(negedge clk) begin
+    if (msf_upset_pkg::pending_lane == index) begin
+      field = msf_upset_pkg::pending_lane_field % NumFields;
+      bit_index = msf_upset_pkg::pending_lane_bit;
+      msf_upset_pkg::lane_stage = field < 6 ? 0 : field < 14 ? 1 : 2;
+      msf_upset_pkg::lane_stage_valid = field < 6 ? msf_voter_lane.read_valid_reg :
+          field < 14 ? msf_voter_lane.modify_valid_reg : msf_voter_lane.write_valid_reg;
+
+      // Flip the chosen register bit
+      case (field)
+        0: msf_voter_lane.read_parity_reg ^= 1'b1 << (bit_index % $bits(msf_voter_lane.read_parity_reg));
+        1: msf_voter_lane.read_valid_reg ^= 1'b1 << (bit_index % $bits(msf_voter_lane.read_valid_reg));
+        2: msf_voter_lane.read_kind_reg ^= 1'b1 << (bit_index % $bits(msf_voter_lane.read_kind_reg));
+        3: msf_voter_lane.read_bank_reg ^= 1'b1 << (bit_index % $bits(msf_voter_lane.read_bank_reg));
+        4: msf_voter_lane.read_tag_reg ^= 1'b1 << (bit_index % $bits(msf_voter_lane.read_tag_reg));
+        5: msf_voter_lane.read_visit_reg ^= 1'b1 << (bit_index % $bits(msf_voter_lane.read_visit_reg));
+        6: msf_voter_lane.modify_parity_reg ^= 1'b1 << (bit_index % $bits(msf_voter_lane.modify_parity_reg));
+        7: msf_voter_lane.modify_valid_reg ^= 1'b1 << (bit_index % $bits(msf_voter_lane.modify_valid_reg));
+        8: msf_voter_lane.modify_kind_reg ^= 1'b1 << (bit_index % $bits(msf_voter_lane.modify_kind_reg));
+        9: msf_voter_lane.modify_addr_reg ^= 1'b1 << (bit_index % $bits(msf_voter_lane.modify_addr_reg));
+        10: msf_voter_lane.modify_bank_reg ^= 1'b1 << (bit_index % $bits(msf_voter_lane.modify_bank_reg));
+        11: msf_voter_lane.modify_tag_reg ^= 1'b1 << (bit_index % $bits(msf_voter_lane.modify_tag_reg));
+        12:
+        msf_voter_lane.modify_forward_write_reg ^=
+            1'b1 << (bit_index % $bits(msf_voter_lane.modify_forward_write_reg));
+        13:
+        msf_voter_lane.modify_forward_hold_reg ^=
+            1'b1 << (bit_index % $bits(msf_voter_lane.modify_forward_hold_reg));
+        14: msf_voter_lane.write_parity_reg ^= 1'b1 << (bit_index % $bits(msf_voter_lane.write_parity_reg));
+        15: msf_voter_lane.write_valid_reg ^= 1'b1 << (bit_index % $bits(msf_voter_lane.write_valid_reg));
+        16: msf_voter_lane.write_kind_reg ^= 1'b1 << (bit_index % $bits(msf_voter_lane.write_kind_reg));
+        17: msf_voter_lane.write_addr_reg ^= 1'b1 << (bit_index % $bits(msf_voter_lane.write_addr_reg));
+        default: msf_voter_lane.write_bank_reg ^= 1'b1 << (bit_index % $bits(msf_voter_lane.write_bank_reg));
+      endcase
+      msf_upset_pkg::pending_lane = -1;
+    end
+  end
+
+endmodule
+
+bind msf_voter_lane msf_lane_upset_hook u_lane_upset_hook (.clk(clk));
 
 module msf_upset #(
     parameter integer NUM_LAYERS = 8,
@@ -135,9 +318,12 @@ module msf_upset #(
   import msf_tb_pkg::*;
 
   localparam int StripW = $clog2(NUM_STRIPS);
+  localparam int CentW = StripW + 3;
   localparam int OffsetW = StripW + 4;
+  localparam int BinW = $clog2(NUM_BINS);
   localparam int MaskWords = 2 * NUM_LAYERS * NUM_STRIPS / 32;
   localparam int OffsetWords = 2 * NUM_LAYERS * NUM_SLOPES;
+  localparam int CoefWords = 2 * (1 << NUM_LAYERS);
   localparam int MaskCodeW = 32 + 7;
   localparam int OffsetCodeW = OffsetW + 6;
   localparam int CoefCodeW = 120 + 8;
@@ -145,10 +331,13 @@ module msf_upset #(
   localparam int AccWordW = 8 * CellW;
   localparam int TagLsb = NUM_LAYERS + 3;
   localparam int SpacingCycles = 3;
+  localparam bit Large = NUM_LAYERS == 8;
 
   // Counter indices
+  localparam int CntQueueDrops = 2;
   localparam int CntForcedCloses = 4;
   localparam int CntQueueParity = 6;
+  localparam int CntPipeParity = 7;
   localparam int CntCellParity = 8;
   localparam int CntVoteMismatches = 9;
   localparam int CntEccCorrected = 10;
@@ -163,6 +352,14 @@ module msf_upset #(
     TableCoef
   } table_t;
 
+  // Voted register of the design document's tables
+  typedef struct {
+    string unit;
+    string name;
+    int width;
+    int instances;
+  } voted_entry_t;
+
   // Results
   bit active = 0;
   string mode;
@@ -171,13 +368,28 @@ module msf_upset #(
   int votes_expected[NumCounters];
   int table_injected = 0;
   int table_skipped = 0;
+  int table_hits[3][2];
   int cells_injected = 0;
   int cells_owned = 0;
   int entries_injected = 0;
+  int stages_injected = 0;
+  int stages_live = 0;
   int entries_missed = 0;
+  int entry_kinds[2];
+  int entry_cycle[$];
+  string entry_port[$];
+  logic [63:0] entry_value[$];
+  logic [63:0] entry_flip[$];
+  string entry_note[$];
   int problems = 0;
   int counters_before[NumCounters];
   int differences_before = 0;
+
+  // Voted registers in injection order and the upsets each has taken
+  voted_entry_t spec_voted[$];
+  int voted_order[$];
+  int voted_hits[$];
+  int copy_hits[$];
 
   // Table words with an upset not yet scrubbed, keyed by table and word
   logic [255:0] clean_word[int];
@@ -200,20 +412,274 @@ module msf_upset #(
     return 0;
   endfunction
 
-  // Unit counter of a voted register, from the instance under msf_top
-  function automatic int unit_counter(string path);
-    if (contains(path, ".u_timer.")) return 20;
-    if (contains(path, ".u_intake_port.")) return 21;
-    if (contains(path, ".u_merge.")) return 22;
-    if (contains(path, ".u_voter.")) return 23;
-    if (contains(path, ".u_collector.")) return 24;
-    if (contains(path, ".u_fitter.")) return 25;
-    if (contains(path, ".u_framer.")) return 26;
-    if (contains(path, ".u_config.")) return 27;
-    if (contains(path, ".u_fcmd.") || contains(path, ".u_watchdog.")) return 28;
-    if (contains(path, ".u_i2c")) return 29;
-    if (contains(path, ".u_counters.")) return 30;
-    return -1;
+  function automatic bit ends_with(string text, string part);
+    if (part.len() > text.len()) return 0;
+    return text.substr(text.len() - part.len(), text.len() - 1) == part;
+  endfunction
+
+  // Last component of a hierarchical name, without an index
+  function automatic string last_component(string path);
+    int start = 0;
+    int stop;
+    for (int i = 0; i < path.len(); i++) if (path[i] == ".") start = i + 1;
+    stop = path.len() - 1;
+    for (int i = start; i < path.len(); i++) begin
+      if (path[i] == "[") begin
+        stop = i - 1;
+        break;
+      end
+    end
+    return path.substr(start, stop);
+  endfunction
+
+  // Register name without the checker instance
+  function automatic string register_path(string checker_path);
+    string suffix = ".u_tmr_checker";
+    if (!ends_with(checker_path, suffix)) return checker_path;
+    return checker_path.substr(0, checker_path.len() - suffix.len() - 1);
+  endfunction
+
+  // Unit instance that holds a voted register, or an empty string
+  function automatic string unit_of(string path, string name);
+    string register = register_path(path);
+    string parent;
+    if (!ends_with(register, {".", name})) return "";
+    parent = register.substr(0, register.len() - name.len() - 2);
+    return last_component(parent);
+  endfunction
+
+  // Unit counter of a unit instance under msf_top
+  function automatic int unit_counter(string unit);
+    case (unit)
+      "u_timer": return 20;
+      "u_intake_port": return 21;
+      "u_merge": return 22;
+      "u_voter", "u_hitbuf": return 23;
+      "u_collector": return 24;
+      "u_fitter": return 25;
+      "u_framer": return 26;
+      "u_config": return 27;
+      "u_fcmd", "u_watchdog": return 28;
+      "u_i2c_target": return 29;
+      "u_counters": return 30;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic void add_voted(string unit, string name, int width, int instances = 1);
+    voted_entry_t entry;
+    entry.unit = unit;
+    entry.name = name;
+    entry.width = width;
+    entry.instances = instances;
+    spec_voted.push_back(entry);
+  endfunction
+
+  // List the voted registers of the design document, widths of this build
+  // The port count comes from the entry monitors, one per intake port.
+  function automatic void list_spec_voted();
+    int ports = msf_upset_pkg::intake_ports;
+    int port_w = (ports > 1) ? $clog2(ports) : 1;
+    spec_voted.delete();
+    if (ports == 0) problem("no intake port found");
+
+    // Timer
+    add_voted("u_timer", "u_phase", 4);
+    add_voted("u_timer", "u_xing_start", 1);
+    add_voted("u_timer", "u_seq", 8);
+    add_voted("u_timer", "u_bcid", 12);
+    add_voted("u_timer", "u_bcr_count", 3);
+    add_voted("u_timer", "u_init_busy", 1);
+    add_voted("u_timer", "u_first_live", 8);
+    add_voted("u_timer", "u_history", 128);
+
+    // Configuration
+    add_voted("u_config", "u_request", 26);
+    add_voted("u_config", "u_post", 25);
+    add_voted("u_config", "u_z_pos", 2 * NUM_LAYERS * 8);
+    add_voted("u_config", "u_threshold", 8);
+    add_voted("u_config", "u_cluster_width", 8);
+    add_voted("u_config", "u_road_width", 16);
+    add_voted("u_config", "u_min_layers", 8);
+    add_voted("u_config", "u_qual_layers", 8);
+    add_voted("u_config", "u_qual_chi2", 16);
+    add_voted("u_config", "u_orbit_length", 12);
+    add_voted("u_config", "u_bcr_value", 12);
+    add_voted("u_config", "u_cal_delay", 8);
+    add_voted("u_config", "u_watchdog", 8);
+    add_voted("u_config", "u_scrub", 1);
+    add_voted("u_config", "u_refused", 2);
+    add_voted("u_config", "u_stages", 16);
+    add_voted("u_config", "u_coef_stage", 112);
+    add_voted("u_config", "u_read", Large ? 43 : 39);
+    add_voted("u_config", "u_capture", 120);
+    add_voted("u_config", "u_epoch", 22);
+    add_voted("u_config", "u_xing_table", 96);
+    add_voted("u_config", "u_report", 6);
+    add_voted("u_tables", "u_mask_scrub_ptr", Large ? 8 : 6);
+    add_voted("u_tables", "u_mask_scrub_stage", Large ? 9 : 7);
+    add_voted("u_tables", "u_offset_scrub_ptr", Large ? 10 : 8);
+    add_voted("u_tables", "u_offset_scrub_stage", Large ? 11 : 9);
+    add_voted("u_coef", "u_init", Large ? 10 : 6);
+    add_voted("u_coef", "u_copy", Large ? 27 : 15);
+    add_voted("u_coef", "u_scrub", Large ? 29 : 17);
+    add_voted("gen_counter", "u_count", 16, NumCounters);
+
+    // I2C target
+    add_voted("u_scl_filter", "u_state", 8);
+    add_voted("u_sda_filter", "u_state", 8);
+    add_voted("u_i2c_target", "u_control", 7);
+    add_voted("u_i2c_target", "u_shift", 8);
+    add_voted("u_i2c_target", "u_address", 24);
+    add_voted("u_i2c_target", "u_drive", 9);
+    add_voted("u_i2c_target", "u_timer", 19);
+    add_voted("u_i2c_target", "u_request", 3);
+
+    // Intake ports, two layers each
+    add_voted("gen_layer", "u_open", 15 + 2 * StripW, 2 * ports);
+    add_voted("u_intake_port", "u_ready", 1, ports);
+    add_voted("u_queue", "u_wr_ptr", 5, ports);
+    add_voted("u_queue", "u_rd_ptr", 5, ports);
+    add_voted("u_queue", "u_level", 6, ports);
+
+    // Merge and voter
+    add_voted("u_merge", "u_closed_through", 8);
+    add_voted("u_merge", "u_pend", 9 * ports);
+    add_voted("u_merge", "u_robin", 2 * port_w);
+    add_voted("u_merge", "u_output", Large ? 47 : 45);
+    add_voted("u_voter", "u_visit_addr", BinW);
+    add_voted("u_voter", "u_tick", 2);
+    add_voted("u_voter", "u_credit", 7);
+    add_voted("u_voter", "u_vote_stall", 1);
+    add_voted("u_voter", "u_closed_through", 8);
+    add_voted("u_voter", "u_open_tags", 64);
+    add_voted("u_voter", "u_seq_pipe", 32);
+    add_voted("u_voter", "u_close_pipe", 36);
+    add_voted("u_voter", "u_table_err", 9);
+    add_voted("u_lane", "u_offer_valid", 1, NUM_SLOPES);
+    add_voted("u_hitbuf", "u_overflow", 9);
+
+    // Collector, fitter and framer
+    add_voted("u_collector", "u_tag_valid", 8);
+    add_voted("u_collector", "u_tag_seq", 64);
+    add_voted("u_fitter", "u_read", 14);
+    add_voted("u_fitter", "u_queue_left", 3);
+    add_voted("u_framer", "u_align", 5);
+    add_voted("u_framer", "u_fit_valid", 4);
+    add_voted("u_framer", "u_fit_seq", 32);
+
+    // Fast commands and watchdog
+    add_voted("u_fcmd", "u_taken", 1);
+    add_voted("u_fcmd", "u_slots", 10);
+    add_voted("u_fcmd", "u_action", 5);
+    add_voted("u_fcmd", "u_event", 6);
+    add_voted("u_fcmd", "u_cal_wait", 9);
+    add_voted("u_fcmd", "u_cal_pulse", 1);
+    add_voted("u_fcmd", "u_cal_seq", 8);
+    add_voted("u_watchdog", "u_lag", 9);
+    add_voted("u_watchdog", "u_closed_prev", 8);
+    add_voted("u_watchdog", "u_rebase", 2);
+    add_voted("u_watchdog", "u_stall", 2);
+    add_voted("u_watchdog", "u_resync", 1);
+  endfunction
+
+  // Unit counter of an enrolled register, by the unit instance that holds it
+  function automatic int register_unit(string path);
+    string unit_names[12] = '{
+        "u_timer",
+        "u_hitbuf",
+        "u_intake_port",
+        "u_merge",
+        "u_voter",
+        "u_collector",
+        "u_fitter",
+        "u_framer",
+        "u_config",
+        "u_fcmd",
+        "u_watchdog",
+        "u_i2c_target"
+    };
+    string register = register_path(path);
+
+    // Take the outermost unit instance below the design
+    int best = -1;
+    int best_position = register.len();
+    foreach (unit_names[i]) begin
+      string part = {".", unit_names[i]};
+      for (int position = 0; position + part.len() <= register.len(); position++) begin
+        if (register.substr(position, position + part.len() - 1) == part &&
+            position + part.len() < register.len() &&
+            (register[position+part.len()] == "." || register[position+part.len()] == "[")) begin
+          if (position < best_position) begin
+            best_position = position;
+            best = unit_counter(unit_names[i]);
+          end
+          break;
+        end
+      end
+    end
+    if (best < 0 && contains(register, ".u_counters.")) best = 30;
+    return best;
+  endfunction
+
+  // Match the enrolled registers against the design document
+  function automatic void check_enrolled();
+    int matched[$];
+    int found;
+    int listed = 0;
+    foreach (msf_upset_pkg::voted_path[i]) matched.push_back(0);
+    foreach (spec_voted[entry]) begin
+      found = 0;
+      listed += spec_voted[entry].instances;
+      foreach (msf_upset_pkg::voted_path[i]) begin
+        if (unit_of(msf_upset_pkg::voted_path[i], spec_voted[entry].name) == spec_voted[entry].unit)
+        begin
+          found++;
+          matched[i]++;
+          if (msf_upset_pkg::voted_width[i] != spec_voted[entry].width) begin
+            problem($sformatf("%s is %0d bits, the design document gives %0d",
+                              register_path(msf_upset_pkg::voted_path[i]),
+                              msf_upset_pkg::voted_width[i], spec_voted[entry].width));
+          end
+        end
+      end
+      if (found != spec_voted[entry].instances) begin
+        problem($sformatf("%0d voted registers %s.%s found, %0d expected", found,
+                          spec_voted[entry].unit, spec_voted[entry].name,
+                          spec_voted[entry].instances));
+      end
+    end
+    foreach (msf_upset_pkg::voted_path[i]) begin
+      if (matched[i] == 0) begin
+        problem($sformatf("voted register %s is not in the design document",
+                          register_path(msf_upset_pkg::voted_path[i])));
+      end
+      if (register_unit(msf_upset_pkg::voted_path[i]) < 0) begin
+        problem($sformatf("no unit counter for %s", msf_upset_pkg::voted_path[i]));
+      end
+    end
+    $display("upset: %0d voted registers enrolled, %0d listed in the design document",
+             msf_upset_pkg::voted_path.size(), listed);
+  endfunction
+
+  // Shuffle the voted registers so each pass visits every one once
+  function automatic void plan_voted();
+    int pick;
+    int swap;
+    voted_order.delete();
+    voted_hits.delete();
+    copy_hits.delete();
+    foreach (msf_upset_pkg::voted_path[i]) begin
+      voted_order.push_back(i);
+      voted_hits.push_back(0);
+      copy_hits.push_back(0);
+    end
+    for (int i = voted_order.size() - 1; i > 0; i--) begin
+      pick = $urandom % (i + 1);
+      swap = voted_order[i];
+      voted_order[i] = voted_order[pick];
+      voted_order[pick] = swap;
+    end
   endfunction
 
   function automatic int find_ram(string part);
@@ -230,20 +696,22 @@ module msf_upset #(
     end
   endtask
 
-  // Flip one bit of one copy of a voted register
+  // Flip one bit of one copy of the next voted register in the plan
+  // Each register takes copy a, b and c in turn on its successive passes.
   task automatic upset_voted();
-    int index = $urandom % msf_upset_pkg::voted_path.size();
-    int unit = unit_counter(msf_upset_pkg::voted_path[index]);
-    if (unit < 0) begin
-      problem($sformatf("no unit counter for %s", msf_upset_pkg::voted_path[index]));
-      return;
-    end
-    msf_upset_pkg::pending_copy = $urandom % 3;
+    int index = voted_order[voted_injected%voted_order.size()];
+    int unit = register_unit(msf_upset_pkg::voted_path[index]);
+    if (unit < 0) return;
+    msf_upset_pkg::pending_copy = voted_hits[index] % 3;
     msf_upset_pkg::pending_bit = $urandom % msf_upset_pkg::voted_width[index];
     msf_upset_pkg::pending_register = index;
     wait_taken(msf_upset_pkg::pending_register, msf_upset_pkg::voted_path[index]);
+    voted_hits[index]++;
+    copy_hits[index] |= 1 << msf_upset_pkg::pending_copy;
     voted_injected++;
     votes_expected[unit]++;
+    $fdisplay(log_fd, "Y %0d", CntVoteMismatches);
+    $fdisplay(log_fd, "Y %0d", unit);
   endtask
 
   // Read a table word as stored
@@ -251,31 +719,17 @@ module msf_upset #(
     case (which)
       TableMask: return 256'(tb_top.dut.u_config.u_tables.mask_mem[word]);
       TableOffset: return 256'(tb_top.dut.u_config.u_tables.offset_mem[word]);
-      default: return '0;
+      default: return 256'(tb_top.dut.u_config.u_coef.u_coef_ram.mem[word]);
     endcase
   endfunction
 
-  // Flip one bit of a table word whose earlier upset has been scrubbed
-  task automatic upset_table(int coef_ram, output bit done);
-    table_t which;
-    int word;
-    int code_bit;
-    int pick = $urandom % (MaskWords + OffsetWords + 2 * (1 << NUM_LAYERS));
+  // Flip one bit of a word of one table and bank whose earlier upset has been scrubbed
+  task automatic upset_table(int coef_ram, table_t which, int bank, output bit done);
+    int words = (which == TableMask) ? MaskWords : (which == TableOffset) ? OffsetWords : CoefWords;
+    int code_w = (which == TableMask) ? MaskCodeW : (which == TableOffset) ? OffsetCodeW : CoefCodeW;
+    int word = bank * (words / 2) + $urandom % (words / 2);
+    int code_bit = $urandom % code_w;
     done = 0;
-
-    if (pick < MaskWords) begin
-      which = TableMask;
-      word = pick;
-      code_bit = $urandom % MaskCodeW;
-    end else if (pick < MaskWords + OffsetWords) begin
-      which = TableOffset;
-      word = pick - MaskWords;
-      code_bit = $urandom % OffsetCodeW;
-    end else begin
-      which = TableCoef;
-      word = pick - MaskWords - OffsetWords;
-      code_bit = $urandom % CoefCodeW;
-    end
     if (clean_word.exists(int'(which) * TableKey + word)) begin
       table_skipped++;
       return;
@@ -302,23 +756,20 @@ module msf_upset #(
       end
     endcase
     table_injected++;
+    table_hits[which][bank]++;
+    $fdisplay(log_fd, "Y %0d", CntEccCorrected);
   endtask
 
   // Forget words that the scrub has written back
   task automatic retire_scrubbed();
     int keys[$];
-    logic [255:0] stored;
     foreach (clean_word[key]) keys.push_back(key);
     foreach (keys[i]) begin
-      if (table_t'(keys[i] / TableKey) == TableCoef) stored = coef_word(keys[i] % TableKey);
-      else stored = table_word(table_t'(keys[i] / TableKey), keys[i] % TableKey);
-      if (stored == clean_word[keys[i]]) clean_word.delete(keys[i]);
+      if (table_word(table_t'(keys[i] / TableKey), keys[i] % TableKey) == clean_word[keys[i]]) begin
+        clean_word.delete(keys[i]);
+      end
     end
   endtask
-
-  function automatic logic [255:0] coef_word(int word);
-    return 256'(tb_top.dut.u_config.u_coef.u_coef_ram.mem[word]);
-  endfunction
 
   function automatic int scrub_pending();
     return clean_word.num();
@@ -337,8 +788,10 @@ module msf_upset #(
                         $bits(tb_top.dut.u_config.u_tables.offset_mem[0]), OffsetCodeW));
       ok = 0;
     end
-    if (coef_ram < 0 || msf_upset_pkg::ram_width[coef_ram] != CoefCodeW) begin
-      problem($sformatf("coefficient words are not SECDED codewords of %0d", CoefCodeW));
+    if (coef_ram < 0 || msf_upset_pkg::ram_width[coef_ram] != CoefCodeW ||
+        msf_upset_pkg::ram_depth[coef_ram] != CoefWords) begin
+      problem($sformatf("coefficient RAM is not %0d SECDED codewords of %0d bits", CoefWords,
+                        CoefCodeW));
       ok = 0;
     end
     return ok;
@@ -389,7 +842,7 @@ module msf_upset #(
     end
   endtask
 
-  // Latest crossing up to now with this seq_number number
+  // Latest crossing up to now with this sequence number
   function automatic int crossing_of(int seq_number);
     int now = int'(cycle_count) / XingCycles;
     return now - ((now - seq_number) % 256 + 256) % 256;
@@ -400,18 +853,33 @@ module msf_upset #(
     int queue;
     int owner;
     int seq_number;
-    int cent_w = NUM_STRIPS == 512 ? 12 : 11;
+    int field;
+    bit marker;
+    string field_names[4] = '{"bank", "sequence", "marker", "parity"};
     for (int attempt = 0; attempt < tries; attempt++) begin
       queue = $urandom % msf_upset_pkg::queue_path.size();
       msf_upset_pkg::pending_offset = $urandom;
-      msf_upset_pkg::pending_field_bit = $urandom;
+      msf_upset_pkg::pending_field_bit = $urandom % 11;
       msf_upset_pkg::pending_queue = queue;
       wait_taken(msf_upset_pkg::pending_queue, "queue upset");
       if (msf_upset_pkg::queue_flipped) begin
-        seq_number = int'(msf_upset_pkg::flipped_word[cent_w+2+:8]);
+        seq_number = int'(msf_upset_pkg::flipped_word[CentW+2+:8]);
+        marker = msf_upset_pkg::flipped_word[CentW+10];
+        field = (msf_upset_pkg::pending_field_bit == 0) ? 0 :
+            (msf_upset_pkg::pending_field_bit <= 8) ? 1 : msf_upset_pkg::pending_field_bit - 7;
         owner = crossing_of(seq_number);
         $fdisplay(log_fd, "E %0d", owner);
+        entry_cycle.push_back(int'(cycle_count));
+        entry_port.push_back(msf_upset_pkg::flipped_port);
+        entry_flip.push_back(64'(1) << (CentW + 1 + msf_upset_pkg::pending_field_bit));
+        entry_value.push_back(64'(msf_upset_pkg::flipped_word) ^ entry_flip[$]);
+        entry_note.push_back($sformatf(
+                             "cycle %0d queue %0d slot %0d, level %0d, %0d slots between pointers, %s of crossing %0d, %s bit",
+                             int'(cycle_count), queue, msf_upset_pkg::flipped_slot,
+                             msf_upset_pkg::flipped_level, msf_upset_pkg::flipped_used,
+                             marker ? "marker" : "cluster", owner, field_names[field]));
         entries_injected++;
+        entry_kinds[marker]++;
         return;
       end
       @(negedge clk);
@@ -419,10 +887,42 @@ module msf_upset #(
     entries_missed++;
   endtask
 
+  // Flip one checked field of one voter lane stage, taking the fields in turn
+  task automatic upset_stage();
+    string stage_names[3] = '{"read", "modify", "write"};
+    int lane;
+    int seq_number;
+    int owner;
+    if (msf_upset_pkg::lane_path.size() != NUM_SLOPES) begin
+      problem($sformatf("%0d voter lanes found, %0d expected", msf_upset_pkg::lane_path.size(),
+                        NUM_SLOPES));
+      return;
+    end
+    lane = $urandom % msf_upset_pkg::lane_path.size();
+    msf_upset_pkg::pending_lane_field = stages_injected;
+    msf_upset_pkg::pending_lane_bit = $urandom % 64;
+    msf_upset_pkg::pending_lane = lane;
+    wait_taken(msf_upset_pkg::pending_lane, "lane stage upset");
+    stages_injected++;
+    $fdisplay(log_fd, "Y %0d", CntPipeParity);
+
+    // Name the crossing of a live operation in the stage hit
+    seq_number = int'(tb_top.dut.u_voter.u_seq_pipe.q[31-8*msf_upset_pkg::lane_stage-:8]);
+    owner = crossing_of(seq_number);
+    if (msf_upset_pkg::lane_stage_valid === 1'b1) begin
+      $fdisplay(log_fd, "E %0d", owner);
+      stages_live++;
+    end
+    $display("upset: cycle %0d lane %0d, field %0d of the %s stage, %s", int'(cycle_count), lane,
+             msf_upset_pkg::pending_lane_field % 19, stage_names[msf_upset_pkg::lane_stage],
+             msf_upset_pkg::lane_stage_valid ? $sformatf("crossing %0d", owner) : "idle");
+  endtask
+
   // Inject upsets of one kind, spread evenly over a range of cycles
   task automatic inject(string name, int count, int first_cycle, int last_cycle);
     int coef_ram;
     int step;
+    int table_count = 0;
     bit tables;
     bit table_done;
 
@@ -430,6 +930,7 @@ module msf_upset #(
     mode = name;
     planned = count;
     foreach (votes_expected[i]) votes_expected[i] = 0;
+    foreach (table_hits[which, bank]) table_hits[which][bank] = 0;
     step = (last_cycle - first_cycle) / (count + 1);
     if (step < SpacingCycles) step = SpacingCycles;
     while (int'(cycle_count) < first_cycle) @(negedge clk);
@@ -439,21 +940,28 @@ module msf_upset #(
     coef_ram = find_ram(".u_config.u_coef.u_coef_ram.");
     $display("upset: %s, %0d upsets every %0d cycles, %0d voted registers, %0d RAMs", name, count,
              step, msf_upset_pkg::voted_path.size(), msf_upset_pkg::ram_path.size());
+    list_spec_voted();
+    plan_voted();
     if (name == "upsets") begin
+      check_enrolled();
       if (msf_upset_pkg::voted_path.size() == 0) problem("no voted register enrolled");
       tables = tables_protected(coef_ram);
     end
+    if (name == "accumulator_upsets") $fdisplay(log_fd, "X %0d", CntCellParity);
 
     for (int upset = 0; upset < count; upset++) begin
       while (int'(cycle_count) < first_cycle + upset * step) @(negedge clk);
       case (name)
         "upsets": begin
           table_done = 0;
+
+          // Take the tables and banks in turn on every second upset
           if (tables && upset % 2 == 1) begin
             retire_scrubbed();
             for (int attempt = 0; attempt < 20 && !table_done; attempt++) begin
-              upset_table(coef_ram, table_done);
+              upset_table(coef_ram, table_t'((table_count / 2) % 3), table_count % 2, table_done);
             end
+            table_count++;
           end
           if (!table_done && msf_upset_pkg::voted_path.size() > 0) begin
             upset_voted();
@@ -461,10 +969,8 @@ module msf_upset #(
         end
         "accumulator_upsets": upset_cell();
         "dr5_upsets": begin
-          if (upset == 0) begin
-            problem("voter pipeline fields have no backdoor names in the design, not injected");
-          end
-          upset_entry(step - SpacingCycles);
+          if (upset % 2 == 0) upset_entry(step - SpacingCycles);
+          else upset_stage();
         end
         default: problem($sformatf("no injection for %s", name));
       endcase
@@ -475,11 +981,126 @@ module msf_upset #(
     $display("upset: injection over in crossing %0d", int'(cycle_count) / XingCycles);
   endtask
 
+  // Report how the upsets spread over the voted registers and tables
+  task automatic check_spread();
+    string table_names[3] = '{"strip mask", "offset", "coefficient"};
+    int missed = 0;
+    int copies_short = 0;
+    foreach (voted_hits[i]) begin
+      if (voted_hits[i] == 0) begin
+        missed++;
+        problem($sformatf("no upset in %s", register_path(msf_upset_pkg::voted_path[i])));
+      end else if (voted_hits[i] >= 3 && copy_hits[i] != 7) begin
+        copies_short++;
+      end
+    end
+    if (copies_short > 0) problem($sformatf("%0d voted registers missed a copy", copies_short));
+    $display("upset: %0d of %0d voted registers hit, %0d of them not in all three copies",
+             voted_hits.size() - missed, voted_hits.size(), copies_short);
+    foreach (table_hits[which, bank]) begin
+      $display("upset: %s table bank %0d, %0d words", table_names[which], bank,
+               table_hits[which][bank]);
+      if (table_hits[which][bank] == 0) begin
+        problem($sformatf("no upset in bank %0d of the %s table", bank, table_names[which]));
+      end
+    end
+  endtask
+
+  // Port index of an intake port path
+  function automatic int port_index(string path);
+    foreach (msf_upset_pkg::port_path[i]) if (msf_upset_pkg::port_path[i] == path) return i;
+    return -1;
+  endfunction
+
+  // Follow every flipped entry to the merge and match bad entries with parity drops
+  // An entry that leaves its port unflipped was already copied out of the array when the flip
+  // landed, so it is reported and expects no drop.
+  task automatic check_entries(output int reached);
+    int drops[$] = msf_upset_pkg::parity_drop_cycle;
+    int bad_total = 0;
+    int unmatched[2] = '{0, 0};
+    int stale = 0;
+    int vanished = 0;
+    int shown = 0;
+    int found;
+    int port;
+    bit marker;
+    logic [63:0] original;
+
+    // Find each flipped entry leaving its own port, flipped or as it was
+    reached = 0;
+    foreach (entry_cycle[i]) begin
+      port = port_index(entry_port[i]);
+      original = entry_value[i] ^ entry_flip[i];
+      found = -1;
+      foreach (msf_upset_pkg::pop_cycle[j]) begin
+        if (msf_upset_pkg::pop_cycle[j] >= entry_cycle[i] && msf_upset_pkg::pop_port[j] == port &&
+            (msf_upset_pkg::pop_entry[j] == entry_value[i] ||
+             msf_upset_pkg::pop_entry[j] == original)) begin
+          found = j;
+          break;
+        end
+      end
+      if (found >= 0 && msf_upset_pkg::pop_entry[found] == entry_value[i]) begin
+        reached++;
+        $fdisplay(log_fd, "Y %0d", CntQueueParity);
+      end else if (found >= 0) begin
+        stale++;
+        if (shown < 5) begin
+          $display("upset: left its port unflipped: %s", entry_note[i]);
+          shown++;
+        end
+      end else begin
+        vanished++;
+        problem($sformatf("never left its port: %s", entry_note[i]));
+      end
+    end
+
+    // Match every bad entry with a parity drop a few cycles later
+    shown = 0;
+    foreach (msf_upset_pkg::pop_cycle[i]) begin
+      if (!msf_upset_pkg::pop_bad[i]) continue;
+      bad_total++;
+      found = -1;
+      foreach (drops[j]) begin
+        if (drops[j] >= msf_upset_pkg::pop_cycle[i] && drops[j] <= msf_upset_pkg::pop_cycle[i] + 3) begin
+          found = j;
+          break;
+        end
+      end
+      marker = msf_upset_pkg::pop_entry[i][CentW+10];
+      if (found >= 0) begin
+        drops.delete(found);
+      end else begin
+        unmatched[marker]++;
+        if (shown < 5) begin
+          $display("upset: %s entry %h with bad parity left port %0d in cycle %0d, no parity drop followed",
+                   marker ? "marker" : "cluster", msf_upset_pkg::pop_entry[i],
+                   msf_upset_pkg::pop_port[i], msf_upset_pkg::pop_cycle[i]);
+          shown++;
+        end
+      end
+    end
+
+    $display("upset: %0d entries hit (%0d clusters, %0d markers), %0d reached the merge flipped",
+             entries_injected, entry_kinds[0], entry_kinds[1], reached);
+    $display("upset: %0d left their port unflipped, %0d never left", stale, vanished);
+    $display("upset: %0d entries left a port with bad parity, %0d parity drops reported",
+             bad_total, msf_upset_pkg::parity_drop_cycle.size());
+    $display("upset: %0d clusters and %0d markers with bad parity had no parity drop", unmatched[0],
+             unmatched[1]);
+    if (bad_total != reached) begin
+      problem($sformatf("%0d entries left a port with bad parity, %0d were flipped", bad_total,
+                        reached));
+    end
+    if (unmatched[0] + unmatched[1] > 0) problem("entries with bad parity left a port without a parity drop");
+  endtask
+
   // Compare the counters with the upsets injected
   task automatic check();
-    int coef_ram = find_ram(".u_config.u_coef.u_coef_ram.");
     int deadline = int'(cycle_count) + 100000;
     int seen;
+    int reached;
 
     // Let the scrub reach every word with an upset
     if (mode == "upsets") begin
@@ -494,9 +1115,15 @@ module msf_upset #(
       repeat (20) @(negedge clk);
     end
 
+    // Log the unit counters, which the run log does not otherwise carry
+    for (int index = CntVotesFirst; index < NumCounters; index++) begin
+      $fdisplay(log_fd, "N %0h %0h", index, counter(index));
+    end
+
     $display("upset: %0d voted, %0d table words (%0d picks skipped while scrubbing), %0d cells",
              voted_injected, table_injected, table_skipped, cells_injected);
     if (mode == "upsets") begin
+      check_spread();
       if (voted_injected + table_injected != planned) begin
         problem($sformatf("%0d upsets injected, %0d planned", voted_injected + table_injected,
                           planned));
@@ -510,25 +1137,35 @@ module msf_upset #(
       end
       for (int index = CntVotesFirst; index <= CntVotesLast; index++) begin
         seen = counter(index) - counters_before[index];
-        if (seen != 0 || votes_expected[index] != 0) begin
-          $display("upset: counter %0d is %0d, expected %0d", index, seen, votes_expected[index]);
-        end
+        $display("upset: counter %0d is %0d, expected %0d", index, seen, votes_expected[index]);
         if (seen != votes_expected[index]) problem($sformatf("unit counter %0d differs", index));
       end
       seen = counter(CntEccCorrected) - counters_before[CntEccCorrected];
       $display("upset: ECC_CORRECTED %0d, expected %0d", seen, table_injected);
       if (seen != table_injected) problem("ECC_CORRECTED differs from the upsets injected");
-      if (counter(CntEccUncorrectable) != 0) problem("ECC_UNCORRECTABLE is not zero");
+      foreach (counters_before[index]) begin
+        if (index inside {CntQueueParity, CntPipeParity, CntCellParity, CntEccUncorrectable} &&
+            counter(index) != 0) begin
+          problem($sformatf("counter %0d is %0d, expected 0", index, counter(index)));
+        end
+      end
     end else if (mode == "dr5_upsets") begin
       seen = counter(CntQueueParity) - counters_before[CntQueueParity];
       $display("upset: %0d queue entries, %0d upsets found no entry, QUEUE_PARITY_DROPS %0d",
                entries_injected, entries_missed, seen);
-      $display("upset: FORCED_CLOSES %0d", counter(CntForcedCloses));
-      if (seen != entries_injected) problem("QUEUE_PARITY_DROPS differs from the entries hit");
+      $display("upset: FORCED_CLOSES %0d, QUEUE_DROPS %0d", counter(CntForcedCloses),
+               counter(CntQueueDrops));
+      check_entries(reached);
+      if (seen != reached) problem("QUEUE_PARITY_DROPS differs from the flipped entries that reached the merge");
+      seen = counter(CntPipeParity) - counters_before[CntPipeParity];
+      $display("upset: %0d lane stage fields (%0d holding an operation), PIPE_PARITY_DROPS %0d",
+               stages_injected, stages_live, seen);
+      if (seen != stages_injected) problem("PIPE_PARITY_DROPS differs from the stage fields hit");
       if (entries_injected == 0) problem("no queue entry was hit");
     end else if (mode == "accumulator_upsets") begin
       $display("upset: %0d cells owned by an open crossing, CELL_PARITY_ERRORS %0d", cells_owned,
                counter(CntCellParity));
+      if (counter(CntCellParity) > cells_injected) problem("CELL_PARITY_ERRORS exceeds the cells hit");
     end
   endtask
 

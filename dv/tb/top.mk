@@ -89,8 +89,6 @@ $(foreach run,$(TOP_LOSS_TESTS) $(TOP_EFFICIENCY_TESTS),$(eval $(call TOP_RUN_RU
 # without failing.
 TOP_KNOWN_FAILING := \
   large:watchdog_stall:1 small:watchdog_stall:1 \
-  large:upsets:1 small:upsets:1 \
-  large:dr5_upsets:1 small:dr5_upsets:1 \
   small:loss:1 \
   large:epoch_double:1 large:epoch_rewrite:1 \
   large:regs:1 small:regs:1

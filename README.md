@@ -119,23 +119,6 @@ reports them without failing. Nothing here fails CI.
   - `watchdog_stall`: the test withholds one fit result by forcing the
     fitter's output, which the fitter's own checker rejects
     (`a_result_every_crossing`) before the watchdog is judged.
-  - `upsets`: the coefficient checker's assertion that the scrub reads only
-    in free cycles (`a_scrub_read_free`) fired during injection, because it
-    also forbade the scrub's own write-back of the previous word in the same
-    cycle. The assertion was corrected. The small build was run again after
-    the merge, voter and hit-buffer voting changes: `VOTE_MISMATCHES`,
-    `ECC_CORRECTED` and the merge, voter and counter unit counts match the
-    upsets injected, but the injector has no unit counter for the hit
-    buffer's voted overflow report (3 of 2,000 upsets not injected) and
-    books upsets in the I2C target's `u_timer` to `VOTES_TIMER` (9 more
-    expected there and 9 fewer in `VOTES_I2C` than counted). The large build
-    was not run.
-  - `dr5_upsets`: the queue-entry parity drops did not match the entries
-    hit, and the test does not yet inject the voter's checked pipeline
-    fields, whose backdoor names are now listed in `doc/design.rst`. After
-    the merge began to drop every failing head at once, the small build
-    counted 131 parity drops for 295 queue entries hit, which was not
-    explained. The large build was not run.
   - `loss` in the small build: the front-end model, sending each port in
     deadline order, still missed the window with 1 strip in 4,000 crossings,
     which the block counts as late. Two ports carry four layers at Poisson
@@ -171,6 +154,21 @@ reports them without failing. Nothing here fails CI.
   stages is not timed either.
 - The intake's close-marker crossing fields before the entry parity are
   unprotected.
+- In `dr5_upsets` (large build, seed 1) 4 of the 150 flipped queue entries
+  left their port unflipped, because the queue had already copied them out
+  of `mem` towards its head. That copy has no backdoor name in
+  `doc/design.rst`, so upsets in it are not injected.
+- A close marker dropped for bad parity leaves its crossing open until the
+  forced close at cycle 90, and the later crossings' markers wait behind it
+  in the merge. Before the merge and voter voting changes, `dr5_upsets`
+  (large build, seed 1) showed this spreading beyond the crossing hit:
+  crossing 1707 was sent with the QUEUE flag and one cluster fewer than the
+  model after the markers of crossings 1700 and 1704 were dropped. The runs
+  after those changes showed no such frame, but the barrier is unchanged, so
+  it can recur at a higher occupancy.
+- `CELL_PARITY_ERRORS` is checked in `accumulator_upsets` only as at most the
+  cells hit, because a flipped cell can be overwritten by a write already in
+  flight, or wait for a sweep pass beyond the end of the run.
 - Five planted-fault rows (M03, M06, M11, M12, M13) left the table because
   voting rewrote their lines. No replacement rows have been drawn, and the
   new command, watchdog and I2C units have none. Planted-fault runs build
