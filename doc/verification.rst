@@ -246,7 +246,8 @@ frame must match the model bit for bit.
 Every upset writes a ``Y`` record for each counter it must advance, following
 the counting rules of the interface specification: ``VOTE_MISMATCHES`` and the
 unit's own ``VOTES_`` counter for a voted upset, ``ECC_CORRECTED`` for a table
-word and ``QUEUE_PARITY_DROPS`` for a queue entry. In a run with upset
+word, ``QUEUE_PARITY_DROPS`` for a queue entry that reaches the merge flipped
+and ``PIPE_PARITY_DROPS`` for a voter lane stage field. In a run with upset
 records the checker requires ``QUEUE_PARITY_DROPS`` to ``ECC_UNCORRECTABLE``
 and every ``VOTES_`` counter to equal their ``Y`` counts exactly, except a
 counter named by an ``X`` record. The testbench checks the same counts at the
