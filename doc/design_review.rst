@@ -11,7 +11,7 @@ DR-1 to DR-12 came from the first review of the plan. DR-13 to DR-18 came from
 a second reading of the plan against the requirements, and were settled in the
 interface specification and the design before the units were written.
 DR-19 to DR-22 were found in the merge and the voter after they were written,
-and were fixed there.
+and were fixed there. DR-23 was found by a failing top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -30,9 +30,10 @@ and were fixed there.
      - A stall is a crossing with no close by its deadline plus a margin, or a
        frame slot without a frame. The watchdog is held off after reset,
        initialization and resync.
-     - ``watchdog_burst`` (the burst with the watchdog on, no resync) and the
-       fast-command unit test (detection and hold-off). ``watchdog_stall``
-       fails today (README, Known issues).
+     - ``watchdog_burst`` (the burst with the watchdog on, no resync),
+       ``watchdog_stall`` (a fit result lost in the framer, exactly one
+       watchdog resync) and the fast-command unit test (detection and
+       hold-off).
    * - DR-2
      - With a 4-bit tag a bank meets the same tag after 1,152 cycles. A sweep
        that visits a word only every 1,152 cycles lets crossing k + 128 add
@@ -225,3 +226,13 @@ and were fixed there.
        cycles and votes never lose a cycle.
      - Voter unit test (offers and writes at the fixed latency). Timing has not
        been measured, because ``make synth`` has not run on this RTL.
+   * - DR-23
+     - An apply transferred in phase 8 of k reaches the configuration unit in
+       phase 0 of k + 1. Taken as received in k + 1, it is armed only after
+       its load in phase 8 of k + 1 has passed, so the epoch never switches
+       and every later apply is refused.
+     - serious
+     - An apply seen in phase 0 belongs to the crossing before and is armed
+       at once. An armed apply stays armed until its load.
+     - ``epoch_double`` (an apply sent in phase 8, then one inside its copy),
+       in both builds.

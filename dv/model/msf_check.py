@@ -4,6 +4,7 @@
 import argparse
 import os
 import sys
+from fractions import Fraction
 
 import numpy as np
 
@@ -28,9 +29,7 @@ FCMD_CORRECTED = 16
 FCMD_DROPPED = 17
 ORBITS = 18
 ORBIT_ERRORS = 19
-BUILD_REGISTER = 0x8002
-EPOCH_REGISTER = 0x8011
-READ_WINDOW_XINGS = 400
+I2C_MAX_KHZ = 1000
 COMMAND_COUNTERS = (RESYNCS, WATCHDOG_RESYNCS, FCMD_CORRECTED, FCMD_DROPPED, ORBITS, ORBIT_ERRORS)
 
 # Counters of parity drops, corrections and votes, which the upset records predict
@@ -156,11 +155,16 @@ def parse_log(path, build):
                     else:
                         current.unpredicted.add(counter)
                     current.upset_records = True
-                elif tag in ("S", "Q") and len(fields) == 5:
+                elif tag in ("S", "Q") and len(fields) == 5 or tag == "Q" and len(fields) == 6:
                     access = (int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4], 16))
                     if not 0 <= access[1] < msf.XING_CYCLES or not 0 <= access[2] <= 0xFFFF \
                             or not 0 <= access[3] <= 0xFF:
                         raise LogError("register access field out of range")
+                    if len(fields) == 6:
+                        khz = int(fields[5])
+                        if not 0 < khz <= I2C_MAX_KHZ:
+                            raise LogError("bus speed out of range")
+                        access += (khz,)
                     (current.stores if tag == "S" else current.reads).append(access)
                 elif tag == "U" and len(fields) == 5:
                     bank = int(fields[2], 16)
@@ -236,8 +240,14 @@ class Checker:
         self.fit_degenerate = 0
         self.fit_saturated = 0
         self.fit_skipped = 0
+        self.fit_other_coefficients = 0
+        self.fit_other_worst = 0.0
+        self.fit_other_outside = 0
+        self.geometry_cache = {}
         self.late_hits = 0
         self.out_of_window_hits = 0
+        self.reads_compared = 0
+        self.read_mismatches = 0
 
     def fail(self, reason):
         self.failures.append(reason)
@@ -295,6 +305,26 @@ class Checker:
             return None
         return model.choose_hits(fields["slope_bin"], fields["intercept_bin"], result.hit_buffer, bank)
 
+    def coefficients_from_z(self, bank, mask):
+        # Segments whose mask coefficients were not computed from the bank's
+        # own Z_POS registers are outside the accuracy rule of Fit arithmetic.
+        key = (tuple(bank.z_pos), bank.coefficients[mask], mask)
+        if key not in self.geometry_cache:
+            chosen = [z for layer, z in enumerate(bank.z_pos) if mask >> layer & 1]
+            count = len(chosen)
+            sum_z = sum(chosen)
+            sum_zz = sum(z * z for z in chosen)
+            det = count * sum_zz - sum_z * sum_z
+            if det == 0:
+                exact = (Fraction(0), Fraction(0), Fraction(0))
+            else:
+                scale = 1 << 28
+                exact = (Fraction(scale * count, det), Fraction(-scale * sum_z, det),
+                         Fraction(scale * sum_zz, det))
+            self.geometry_cache[key] = all(abs(Fraction(stored) - value) <= Fraction(1, 2)
+                                           for stored, value in zip(bank.coefficients[mask], exact))
+        return self.geometry_cache[key]
+
     def measure_fit(self, model, result, frame):
         bank = model.bank_of(result.crossing)
         for index in range(min(frame["count"], self.build.segments)):
@@ -312,21 +342,40 @@ class Checker:
             if len(set(z_values)) < 2:
                 self.fit_degenerate += 1
                 continue
-            slope, intercept = np.polyfit(np.array(z_values, dtype=float),
-                                          np.array(x_values, dtype=float), 1)
+
+            # Fit the hits, or evaluate the stored coefficients in floating point
+            geometry = self.coefficients_from_z(bank, mask)
+            if geometry:
+                slope, intercept = np.polyfit(np.array(z_values, dtype=float),
+                                              np.array(x_values, dtype=float), 1)
+            else:
+                centre = 32 * fields["intercept_bin"] + 16
+                sum_v = float(sum(x - centre for x in x_values))
+                sum_zv = float(sum(z * (x - centre) for z, x in zip(z_values, x_values)))
+                coef_a, coef_b, coef_c = (float(value) for value in bank.coefficients[mask])
+                slope = (coef_a * sum_zv + coef_b * sum_v) / float(1 << 28)
+                intercept = (coef_b * sum_zv + coef_c * sum_v) / float(1 << 28) + centre
             slope *= SLOPE_SCALE
             slope_limit = 1 << (msf.SLOPE_WIDTH - 1)
             intercept_limit = 1 << (self.build.intercept_width - 1)
             if abs(slope) >= slope_limit - 1 or abs(intercept) >= intercept_limit - 1:
                 self.fit_saturated += 1
                 continue
-            self.fit_segments += 1
+
+            # Judge against the fit or against the stored coefficients
             slope_error = abs(fields["slope"] - slope)
             intercept_error = abs(fields["intercept"] - intercept)
-            self.fit_worst_slope = max(self.fit_worst_slope, slope_error)
-            self.fit_worst_intercept = max(self.fit_worst_intercept, intercept_error)
-            if max(slope_error, intercept_error) > FIT_TOLERANCE + 1e-9:
-                self.fit_outside += 1
+            if geometry:
+                self.fit_segments += 1
+                self.fit_worst_slope = max(self.fit_worst_slope, slope_error)
+                self.fit_worst_intercept = max(self.fit_worst_intercept, intercept_error)
+                if max(slope_error, intercept_error) > FIT_TOLERANCE + 1e-9:
+                    self.fit_outside += 1
+            else:
+                self.fit_other_coefficients += 1
+                self.fit_other_worst = max(self.fit_other_worst, slope_error, intercept_error)
+                if max(slope_error, intercept_error) > FIT_TOLERANCE + 1e-9:
+                    self.fit_other_outside += 1
 
     def measure_efficiency(self, run, decoded, model, results):
         # A track is found when one segment of its frame was fitted to at
@@ -450,7 +499,7 @@ class Checker:
 
     def start_schedule(self, model, run, index):
         schedule = model.start_run(run.applies, run.updates, run.transfers, run.withheld,
-                                   run.stores)
+                                   run.stores, run.reads)
         if run.stores or run.reads:
             print(f"check: run {index}: {len(run.stores)} register bytes written, "
                   f"{schedule.posted} of them held through a drain, {len(run.reads)} read")
@@ -483,7 +532,7 @@ class Checker:
             print(f"check: run {index}: calibration acting in crossing {acting} dropped, "
                   "a pulse is pending")
         for crossing in run.withheld:
-            print(f"check: run {index}: fit result of crossing {crossing} withheld")
+            print(f"check: run {index}: fit result of crossing {crossing} lost before its frame")
         for resync in model.resyncs:
             source = []
             if resync in model.command_resyncs:
@@ -510,29 +559,34 @@ class Checker:
             print(f"check: run {index}: calibration pulses in crossings {seen} as expected")
 
     def check_reads(self, model, run, index):
-        """Compare register reads whose value the model knows at the time of the read."""
-        schedule = model.schedule
+        """Compare every register read with the model's register file at its fetch."""
         compared = 0
-        for crossing, _, address, value in run.reads:
-            # A byte is fetched up to one byte time before its record at 100 kHz
-            window = range(max(crossing - READ_WINDOW_XINGS, 0), crossing + 1)
-            settled = all(schedule.epoch_of(number) is schedule.epoch_of(crossing) for number in
-                          (window.start, window.stop - 1))
-            epoch = schedule.epoch_of(crossing)
-            if address in (msf.GLOBAL_BASE, msf.GLOBAL_BASE + 1):
-                expected = msf.GLOBAL_RESET[address]
-            elif address == BUILD_REGISTER:
-                expected = 0 if self.build.name == "large" else 1
-            elif address == EPOCH_REGISTER and settled:
-                expected = epoch.number & 0xFF
-            else:
+        skipped = {}
+        for read, expected, note in model.schedule.read_results:
+            crossing, phase, address, value = read[:4]
+
+            # Counters read at the end of a run must equal their final records
+            if note == "counter":
+                counter, byte = divmod(address - msf.COUNTER_BASE, 2)
+                if counter in run.counters:
+                    expected = run.counters[counter] >> (8 * byte) & 0xFF
+                    note = "counter against its final record"
+                else:
+                    note = "counter without a final record"
+            if expected is None:
+                skipped[note] = skipped.get(note, 0) + 1
                 continue
             compared += 1
             if value != expected:
-                self.fail(f"run {index}: read of {address:04x} in crossing {crossing} gave "
-                          f"{value:02x}, expected {expected:02x}")
+                self.read_mismatches += 1
+                self.fail(f"run {index}: read of {address:04x} ({note}) in crossing {crossing} "
+                          f"phase {phase} gave {value:02x}, expected {expected:02x}")
+        self.reads_compared += compared
         if run.reads:
-            print(f"check: run {index}: {compared} register reads compared with the model")
+            print(f"check: run {index}: {compared} of {len(run.reads)} register reads compared "
+                  "with the model")
+        for note, count in sorted(skipped.items()):
+            print(f"check: run {index}: {count} reads not compared ({note})")
 
     def check_epoch_changes(self, model, run, index, intake, results):
         """Report how many frames of each new epoch the switch changed."""
@@ -691,6 +745,8 @@ def write_report(path, checker, build, verdict):
         f"hitbuf_unpredictable: {checker.unpredictable}",
         f"latency_crossings: {msf.LATENCY}",
         f"counters_compared: {checker.counters_compared}",
+        f"reads_compared: {checker.reads_compared}",
+        f"read_mismatches: {checker.read_mismatches}",
         f"counter_mismatches: {checker.counter_mismatches}",
         f"late_hits: {checker.late_hits}",
         f"out_of_window_hits: {checker.out_of_window_hits}",
@@ -702,6 +758,8 @@ def write_report(path, checker, build, verdict):
         f"fit_worst_intercept_lsb: {checker.fit_worst_intercept:.3f}",
         f"fit_worst_lsb: {worst:.3f}",
         f"fit_outside_1_lsb: {checker.fit_outside}",
+        f"fit_other_coefficients: {checker.fit_other_coefficients}",
+        f"fit_other_worst_lsb: {checker.fit_other_worst:.3f}",
         f"result: {verdict}",
     ]
     with open(path, "w", encoding="ascii") as handle:
@@ -759,7 +817,11 @@ def main():
     worst = max(checker.fit_worst_slope, checker.fit_worst_intercept)
     print(f"check: fit: {checker.fit_segments} segments, worst slope {checker.fit_worst_slope:.3f} LSB, "
           f"worst intercept {checker.fit_worst_intercept:.3f} LSB, {checker.fit_degenerate} with one z, "
-          f"{checker.fit_saturated} saturated, {checker.fit_skipped} not predictable")
+          f"{checker.fit_saturated} saturated, {checker.fit_skipped} not predictable, "
+          f"{checker.fit_other_coefficients} with coefficients not computed from Z_POS")
+    if checker.fit_other_coefficients:
+        print(f"check: fit: {checker.fit_other_coefficients} segments judged against their stored "
+              f"coefficients in floating point, worst {checker.fit_other_worst:.3f} LSB")
     if checker.fit_mask_mismatches:
         checker.fail(f"{checker.fit_mask_mismatches} segments use hits other than the road choice")
     if "fit" in log.options:
@@ -768,6 +830,9 @@ def main():
         elif checker.fit_outside:
             checker.fail(f"fit: {checker.fit_outside} segments beyond {FIT_TOLERANCE:g} LSB, "
                          f"worst {worst:.3f} LSB")
+        if checker.fit_other_outside:
+            checker.fail(f"fit: {checker.fit_other_outside} segments beyond {FIT_TOLERANCE:g} LSB "
+                         f"of their stored coefficients, worst {checker.fit_other_worst:.3f} LSB")
 
     # Judge the efficiency
     percent = efficiency_percent(checker)
@@ -781,7 +846,8 @@ def main():
             checker.fail(f"efficiency {percent:.2f}% below {EFFICIENCY_TARGET:g}%")
 
     print(f"check: {checker.frames_compared} frames compared, {checker.frames_checked} checked, "
-          f"{checker.alignment_checked} alignment frames, {checker.counters_compared} counters compared")
+          f"{checker.alignment_checked} alignment frames, {checker.counters_compared} counters compared, "
+          f"{checker.reads_compared} register reads compared")
     if checker.upset_frames:
         print(f"check: {checker.upset_frames} frames of crossings named by an upset differ from the model")
     verdict = "PASS" if not checker.failures else f"FAIL {checker.failures[0]}"

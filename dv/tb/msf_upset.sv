@@ -526,6 +526,7 @@ module msf_upset #(
     add_voted("gen_counter", "u_count", 16, NumCounters);
 
     // I2C target
+    add_voted("u_i2c_target", "u_strap", 8);
     add_voted("u_scl_filter", "u_state", 8);
     add_voted("u_sda_filter", "u_state", 8);
     add_voted("u_i2c_target", "u_control", 7);
@@ -536,6 +537,9 @@ module msf_upset #(
     add_voted("u_i2c_target", "u_request", 3);
 
     // Intake ports, two layers each
+    add_voted("u_intake_port", "u_close_capture", 11, ports);
+    add_voted("u_intake_port", "u_close_request", 10, ports);
+    add_voted("u_intake_port", "u_close_build", 10, ports);
     add_voted("gen_layer", "u_open", 15 + 2 * StripW, 2 * ports);
     add_voted("u_intake_port", "u_ready", 1, ports);
     add_voted("u_queue", "u_wr_ptr", 5, ports);
@@ -569,10 +573,11 @@ module msf_upset #(
     add_voted("u_framer", "u_fit_seq", 32);
 
     // Fast commands and watchdog
+    add_voted("u_fcmd", "u_input", 9);
     add_voted("u_fcmd", "u_taken", 1);
     add_voted("u_fcmd", "u_slots", 10);
     add_voted("u_fcmd", "u_action", 5);
-    add_voted("u_fcmd", "u_event", 6);
+    add_voted("u_fcmd", "u_event", 5);
     add_voted("u_fcmd", "u_cal_wait", 9);
     add_voted("u_fcmd", "u_cal_pulse", 1);
     add_voted("u_fcmd", "u_cal_seq", 8);

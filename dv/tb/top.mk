@@ -24,7 +24,7 @@ TOP_TESTS := \
   large:bcr_move:1 small:bcr_move:1 \
   large:orbit:1 small:orbit:1 \
   large:resync:1 small:resync:1 \
-  large:watchdog_burst:1 \
+  large:watchdog_burst:1 small:watchdog_burst:1 \
   large:watchdog_stall:1 small:watchdog_stall:1 \
   large:calibration:1 small:calibration:1 \
   large:epoch_resync:1 small:epoch_resync:1 \
@@ -88,10 +88,7 @@ $(foreach run,$(TOP_LOSS_TESTS) $(TOP_EFFICIENCY_TESTS),$(eval $(call TOP_RUN_RU
 # the README's known issues. make test-known runs them and reports each one
 # without failing.
 TOP_KNOWN_FAILING := \
-  large:watchdog_stall:1 small:watchdog_stall:1 \
-  small:loss:1 \
-  large:epoch_double:1 large:epoch_rewrite:1 \
-  large:regs:1 small:regs:1
+  small:loss:1
 TOP_CI_TESTS := $(filter-out $(TOP_KNOWN_FAILING),$(TOP_TESTS))
 
 test-top: $(foreach run,$(TOP_CI_TESTS),top-$(call top_name,$(run)))
