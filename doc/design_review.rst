@@ -73,8 +73,9 @@ and were fixed there. DR-23 was found by a failing top-level test.
      - Merge unit test (a cluster turned into a marker and a marker with a
        corrupt sequence, each dropped and counted with no other crossing
        touched) and the voter unit test (an address upset in the write stage
-       suppressed). The top-level injection test ``dr5_upsets`` fails today
-       (README, Known issues).
+       suppressed). The top-level test ``dr5_upsets`` flips queue entry
+       fields and voter lane stage fields in random traffic, and only the
+       crossing hit may differ from the model.
    * - DR-6
      - A crossing reset loads an earlier BCID, and a late hit of k - 1 maps
        into k + 2.
