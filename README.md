@@ -116,6 +116,10 @@ or a weakness found so far. Tests that fail are listed in
 reports them without failing. Nothing here fails CI.
 
 - Top-level runs that fail today (`make test-known`):
+  - `dr5_upsets` in the large build: 2 of 149 flipped queue entries (a
+    sequence bit of a cluster of crossings 768 and 2085) never left their
+    port, neither flipped nor as they were, so the entry was lost without a
+    parity drop. The cause was not settled. The small build passes.
   - `loss` in the small build: the front-end model, sending each port in
     deadline order, still missed the window with 1 strip in 4,000 crossings,
     which the block counts as late. Two ports carry four layers at Poisson
