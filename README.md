@@ -122,23 +122,10 @@ or a weakness found so far. Tests that fail are listed in
 reports them without failing. Nothing here fails CI.
 
 - Top-level runs that fail today (`make test-known`):
-  - `upsets`: the coefficient checker's assertion that the scrub reads only
-    in free cycles (`a_scrub_read_free`) fired during injection, because it
-    also forbade the scrub's own write-back of the previous word in the same
-    cycle. The assertion was corrected. The small build was run again after
-    the merge, voter and hit-buffer voting changes: `VOTE_MISMATCHES`,
-    `ECC_CORRECTED` and the merge, voter and counter unit counts match the
-    upsets injected, but the injector has no unit counter for the hit
-    buffer's voted overflow report (3 of 2,000 upsets not injected) and
-    books upsets in the I2C target's `u_timer` to `VOTES_TIMER` (9 more
-    expected there and 9 fewer in `VOTES_I2C` than counted). The large build
-    was not run.
-  - `dr5_upsets`: the queue-entry parity drops did not match the entries
-    hit, and the test does not yet inject the voter's checked pipeline
-    fields, whose backdoor names are now listed in `doc/design.rst`. After
-    the merge began to drop every failing head at once, the small build
-    counted 131 parity drops for 295 queue entries hit, which was not
-    explained. The large build was not run.
+  - `dr5_upsets` in the large build: 2 of 149 flipped queue entries (a
+    sequence bit of a cluster of crossings 768 and 2085) never left their
+    port, neither flipped nor as they were, so the entry was lost without a
+    parity drop. The cause was not settled. The small build passes.
 - Bandwidth limit of the small build: its two ports carry four layers and
   cannot carry every strip within its window at Poisson mean 6, so `make
   loss` fails for the small build. Over 100,000 crossings the front-end
@@ -168,6 +155,21 @@ reports them without failing. Nothing here fails CI.
 - The intake's capture, request and cluster stages vote the close path but
   not the hit's own crossing, bank or BCID history copy, so an upset there
   can move one accepted hit into another crossing of its window.
+- In `dr5_upsets` (large build, seed 1) 4 of the 150 flipped queue entries
+  left their port unflipped, because the queue had already copied them out
+  of `mem` towards its head. That copy has no backdoor name in
+  `doc/design.rst`, so upsets in it are not injected.
+- A close marker dropped for bad parity leaves its crossing open until the
+  forced close at cycle 90, and the later crossings' markers wait behind it
+  in the merge. Before the merge and voter voting changes, `dr5_upsets`
+  (large build, seed 1) showed this spreading beyond the crossing hit:
+  crossing 1707 was sent with the QUEUE flag and one cluster fewer than the
+  model after the markers of crossings 1700 and 1704 were dropped. The runs
+  after those changes showed no such frame, but the barrier is unchanged, so
+  it can recur at a higher occupancy.
+- `CELL_PARITY_ERRORS` is checked in `accumulator_upsets` only as at most the
+  cells hit, because a flipped cell can be overwritten by a write already in
+  flight, or wait for a sweep pass beyond the end of the run.
 - Six planted-fault rows (M02, M03, M06, M11, M12, M13) left the table because
   voting rewrote their lines. No replacement rows have been drawn. Planted-fault
   runs build with `SIM_OPT=-O0`, because each builds a full testbench.
