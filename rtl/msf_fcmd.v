@@ -286,8 +286,10 @@ module msf_fcmd (
   assign apply_load = action_reg[ACT_APPLY];
   assign fcmd_resync_load = action_reg[ACT_RESYNC];
 
-  // Send an apply in the cycle it is judged, one cycle after its transfer,
-  // because the configuration unit books it to the crossing it arrives in.
+  // Send an apply in the cycle it is judged, one cycle after its transfer. An
+  // apply sent in phase 8 then arrives in phase 0, which the configuration
+  // unit books to the crossing before. A registered receipt would arrive in
+  // phase 1 and be booked one crossing late.
   assign apply_receive = accept && (code == `MSF_FCMD_APPLY);
 
   assign corrected_valid = event_reg[EVENT_CORRECTED];
