@@ -416,8 +416,9 @@ The queue's marker, sequence and bank fields carry the entry parity above.
 The close of a crossing is voted in the capture, request and cluster stages,
 from the timer outputs up to the marker write, because an upset there would
 write a marker of another crossing whose entry parity is valid, or lose one.
-The hit fields of these stages hold one hit each and are not voted. The voted
-registers are these. Each copy x (a, b or c) is reached by backdoor at
+The hit's crossing, bank and history match in these stages are voted as
+well, because an upset there would move an accepted hit into another crossing
+of its window. The voted registers are these. Each copy x (a, b or c) is reached by backdoor at
 ``g_port[p].u_intake_port.<instance>.u_copy_<x>.value_reg`` under ``msf_top``.
 
 =========================  ==============================  ======================================
@@ -448,8 +449,10 @@ msf_merge
 The merge takes one cluster a cycle round-robin from ports whose head is a
 cluster of an open crossing. A close marker at a port head moves into that
 port's pending-marker register when it is free. When every port's pending
-marker holds crossing k, all are cleared and the close of k is issued on the
-same cycle as any cluster, so a close costs no vote cycle. A port with a
+marker holds crossing k or a later one, the markers of k are cleared and the
+close of k is issued on the same cycle as any cluster, so a close costs no
+vote cycle. A port whose marker of k was dropped for bad parity therefore
+closes k with its marker of k + 1. A port with a
 pending marker may go on issuing the clusters behind it, but a cluster is
 issued only while its crossing is at most eight past the closed-through
 number, so it never reaches the accumulator or collector bank of a crossing

@@ -506,8 +506,7 @@ Address  Counter                      Counts
 0x8122   ``FCMD_DROPPED``             fast commands dropped
 0x8124   ``ORBITS``                   orbit marks
 0x8126   ``ORBIT_ERRORS``             orbit marks at a BCID other than 0
-0x8128   ``VOTES_TIMER``              cycles with a voted register of the timer
-                                      corrected
+0x8128   ``VOTES_TIMER``              voted registers of the timer corrected
 0x812A   ``VOTES_INTAKE``             the same for the intake ports
 0x812C   ``VOTES_MERGE``              the same for the merge
 0x812E   ``VOTES_VOTER``              the same for the voter
@@ -523,11 +522,9 @@ Address  Counter                      Counts
                                       timeout
 =======  ===========================  ==========================================
 
-``VOTES_MERGE``, ``VOTES_VOTER`` (which includes the hit buffer) and
-``VOTES_COUNTERS`` count every voted register of their unit that was corrected,
-so two registers corrected in one cycle count two. The other ``VOTES_``
-counters count the cycles in which a voted register of their unit was
-corrected. ``VOTE_MISMATCHES`` adds the increments of all ``VOTES_`` counters,
+Each ``VOTES_`` counter counts every voted register of its unit that was
+corrected, so two registers corrected in one cycle count two. ``VOTES_VOTER``
+includes the hit buffer. ``VOTE_MISMATCHES`` adds the increments of all ``VOTES_`` counters,
 one cycle after them. A single upset in a voted register is corrected in the
 cycle after it and counts once in ``VOTE_MISMATCHES`` and once in its unit's
 counter.
@@ -535,7 +532,11 @@ counter.
 The parity counters count as follows.
 
 * ``QUEUE_PARITY_DROPS`` counts every port whose head entry fails its parity
-  check. All such entries are dropped in the cycle they reach the head.
+  check. All such entries are dropped in the cycle they reach the head. A
+  dropped close marker is implied by the port's next marker, because a port
+  writes its markers in crossing order. Its crossing closes when that marker
+  reaches the merge or at its vote deadline, whichever comes first, and no
+  other crossing waits for it.
 * ``PIPE_PARITY_DROPS`` counts every failed check of every stage of every
   voter lane. Each of the read, modify and write stages checks its crossing,
   bank, address and write-enable fields in every cycle, and an operation that
