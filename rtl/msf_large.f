@@ -3,6 +3,7 @@ rtl/msf_ram_1r1w.v
 rtl/msf_sync.v
 rtl/msf_tmr_copy.v
 rtl/msf_tmr_reg.v
+rtl/msf_count_ones.v
 rtl/msf_secded_enc.v
 rtl/msf_secded_dec.v
 rtl/msf_timer.v

@@ -1,5 +1,6 @@
 rtl/msf_tmr_copy.v
 rtl/msf_tmr_reg.v
+rtl/msf_count_ones.v
 rtl/msf_timer.v
 rtl/msf_fcmd.v
 rtl/msf_watchdog.v
