@@ -118,8 +118,10 @@ mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --timeout 2400 --units $(subst $(space),$(comma),$(strip $(MUTANT_UNITS)))
 
 # Equivalence proofs of the planted faults marked equivalent
+MUTANT_PROOFS := M22 M40 M44
+
 mutants-prove:
-	$(PYTHON) scripts/mutants.py prove M22
+	@for id in $(MUTANT_PROOFS); do $(PYTHON) scripts/mutants.py prove $$id || exit 1; done
 
 clean:
 	rm -rf $(BUILD)

@@ -211,14 +211,36 @@ def prove(args):
     row = rows[args.id]
     work = os.path.join("build", "mutants", row["id"])
     os.makedirs(work, exist_ok=True)
+
+    # Apply the fault at its own line
     with open(row["file"]) as handle:
-        content = handle.read()
-    if content.count(row["old"]) != 1:
+        content = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(content) or content[index].strip() != row["old"]:
         sys.exit(f"FAIL: {row['id']} line is gone")
+    content[index] = content[index].replace(row["old"], row["new"], 1)
+    mutated = "\n".join(content)
+
+    # A miter holds both copies, so the mutated module takes another name
+    sby = os.path.join("dv", "mutants", f"{row['id']}.sby")
+    if os.path.exists(sby):
+        module = os.path.splitext(os.path.basename(row["file"]))[0]
+        mutated, renamed = re.subn(rf"^module {module}\b", f"module {module}_mutant", mutated,
+                                   count=1, flags=re.M)
+        if renamed != 1:
+            sys.exit(f"FAIL: {row['id']} has no module {module}")
+        command = f"sby -f {sby} -d build/sby/{row['id']}"
+    else:
+        command = f"eqy -f dv/mutants/{row['id']}.eqy -d build/eqy/{row['id']} -f"
     with open(os.path.join(work, os.path.basename(row["file"])), "w") as handle:
-        handle.write(content.replace(row["old"], row["new"], 1))
-    print(f"mutants: proving {row['id']} with dv/mutants/{row['id']}.eqy", flush=True)
-    result = run(f"eqy -f dv/mutants/{row['id']}.eqy -d build/eqy/{row['id']} -f", timeout=args.timeout)
+        handle.write(mutated)
+
+    print(f"mutants: proving {row['id']} with {command.split()[2]}", flush=True)
+    try:
+        result = run(command, timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        print(f"FAIL: {row['id']} proof time-out")
+        return 1
     print(result.stdout[-2000:])
     if result.returncode != 0 or "DONE (PASS" not in result.stdout:
         print(f"FAIL: {row['id']} not proved equivalent")

@@ -1,0 +1,125 @@
+// Miter of planted fault M44
+
+`include "msf_defs.vh"
+
+module msf_m44_miter (
+    input                   clk,
+    input                   rst,
+    input [`MSF_BCID_W-1:0] orbit_length,
+    input [`MSF_BCID_W-1:0] bcr_value,
+    input                   bcr_load,
+    input                   resync_load,
+    input [ `MSF_SEQ_W-1:0] closed_through,
+    input                   slot_missing_valid,
+    input [            7:0] watchdog_margin
+);
+
+  localparam PHASE_W = `MSF_PHASE_W;
+  localparam SEQ_W = `MSF_SEQ_W;
+  localparam BCID_W = `MSF_BCID_W;
+  localparam BCR_W = `MSF_BCR_W;
+  localparam HIST_W = `MSF_HIST_DEPTH * `MSF_HIST_ENTRY_W;
+
+  wire [PHASE_W-1:0] phase;
+  wire               xing_start;
+  wire [  SEQ_W-1:0] seq;
+  wire [ BCID_W-1:0] bcid;
+  wire [  BCR_W-1:0] bcr_count;
+  wire               init_busy;
+  wire [  SEQ_W-1:0] first_live;
+  wire [ HIST_W-1:0] history;
+  wire               timer_vote_mismatch;
+  wire               gold_resync_load;
+  wire               gold_vote_mismatch;
+  wire               gate_resync_load;
+  wire               gate_vote_mismatch;
+
+  // The timer drives both copies, as in the top level. Its resync input is
+  // left free, which also covers the watchdog's own resync fed back to it.
+  msf_timer timer (
+      .clk          (clk),
+      .rst          (rst),
+      .orbit_length (orbit_length),
+      .bcr_value    (bcr_value),
+      .bcr_load     (bcr_load),
+      .resync_load  (resync_load),
+      .phase        (phase),
+      .xing_start   (xing_start),
+      .seq          (seq),
+      .bcid         (bcid),
+      .bcr_count    (bcr_count),
+      .init_busy    (init_busy),
+      .first_live   (first_live),
+      .history      (history),
+      .vote_mismatch(timer_vote_mismatch)
+  );
+
+  // Original and mutated watchdog on the same inputs
+  msf_watchdog gold (
+      .clk                 (clk),
+      .rst                 (rst),
+      .phase               (phase),
+      .xing_start          (xing_start),
+      .seq                 (seq),
+      .init_busy           (init_busy),
+      .closed_through      (closed_through),
+      .slot_missing_valid  (slot_missing_valid),
+      .resync_load         (resync_load),
+      .watchdog_margin     (watchdog_margin),
+      .watchdog_resync_load(gold_resync_load),
+      .vote_mismatch       (gold_vote_mismatch)
+  );
+
+  msf_watchdog_mutant gate (
+      .clk                 (clk),
+      .rst                 (rst),
+      .phase               (phase),
+      .xing_start          (xing_start),
+      .seq                 (seq),
+      .init_busy           (init_busy),
+      .closed_through      (closed_through),
+      .slot_missing_valid  (slot_missing_valid),
+      .resync_load         (resync_load),
+      .watchdog_margin     (watchdog_margin),
+      .watchdog_resync_load(gate_resync_load),
+      .vote_mismatch       (gate_vote_mismatch)
+  );
+
+  // Mark the cycles after the first reset
+  reg started_reg = 1'b0;
+
+  always @(posedge clk) begin
+    started_reg <= 1'b1;
+  end
+
+  // Reset first
+  always @* begin
+    if (!started_reg) begin
+      assume (rst);
+    end
+  end
+
+  // Compare every output
+  always @* begin
+    if (started_reg) begin
+      assert (gold_resync_load == gate_resync_load);
+      assert (gold_vote_mismatch == gate_vote_mismatch);
+    end
+  end
+
+  // Relate the register states for the induction. Every voted register
+  // matches, except the lag, which may differ only while the timer holds
+  // init_busy.
+  always @* begin
+    if (started_reg) begin
+      assert (gold.closed_prev_reg == gate.closed_prev_reg);
+      assert (gold.rebase_reg == gate.rebase_reg);
+      assert (gold.missing_reg == gate.missing_reg);
+      assert (gold.stall_reg == gate.stall_reg);
+      assert (gold.resync_reg == gate.resync_reg);
+      assert (gold.vote_mismatch_reg == gate.vote_mismatch_reg);
+      assert (gold.lag_reg == gate.lag_reg || init_busy);
+    end
+  end
+
+endmodule
