@@ -23,7 +23,7 @@ SIM_OPT ?= -O1
 VERILATOR_TB := --binary --timing --assert -Wno-fatal -Irtl --x-assign unique --x-initial unique \
                 -O2 -CFLAGS $(SIM_OPT) --build-jobs $(JOBS)
 
-.PHONY: all lint lint-verilator lint-slang lint-header elab test test-unit test-model mutants mutants-prove clean
+.PHONY: all lint lint-verilator lint-slang lint-header elab test test-unit test-model mutants mutants-check mutants-prove clean
 
 all: lint test elab
 
@@ -116,6 +116,10 @@ MUTANT_UNITS := voter collector fitter intake merge hitbuf timer framer counters
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --timeout 2400 --units $(subst $(space),$(comma),$(strip $(MUTANT_UNITS)))
+
+# Rows at their lines, and the count of each status and class
+mutants-check:
+	$(PYTHON) scripts/mutants.py check
 
 # Equivalence proofs of the planted faults marked equivalent
 MUTANT_PROOFS := M22 M40 M44

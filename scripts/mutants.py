@@ -249,6 +249,29 @@ def prove(args):
     return 0
 
 
+def check(args):
+    rows = load_table()
+    failures = 0
+    for row in rows:
+        with open(row["file"]) as handle:
+            content = handle.read().split("\n")
+        index = int(row["line"]) - 1
+        if index >= len(content) or content[index].strip() != row["old"]:
+            print(f"mutants: {row['id']} old text is not at {row['file']}:{row['line']}")
+            failures += 1
+    counts = {}
+    for row in rows:
+        key = (row["status"].split(":")[0], row["kind"])
+        counts[key] = counts.get(key, 0) + 1
+    for (status, kind), count in sorted(counts.items()):
+        print(f"mutants: {count} {status} {kind} rows")
+    if failures:
+        print(f"FAIL: {failures} rows not at their lines")
+        return 1
+    print(f"PASS: {len(rows)} rows at their lines")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
@@ -265,7 +288,10 @@ def main():
     prove_parser = sub.add_parser("prove")
     prove_parser.add_argument("id")
     prove_parser.add_argument("--timeout", type=int, default=900)
+    sub.add_parser("check")
     args = parser.parse_args()
+    if args.command == "check":
+        return check(args)
     if args.command == "prove":
         return prove(args)
     if args.command == "draw":
