@@ -166,13 +166,13 @@ discarded crossings, a calibration pulse
 pending across the resync
 End-of-window bursts with the watchdog on and   ``watchdog_burst``, both builds
 no resync (DR-1)
-A fit result lost in the framer and exactly    ``watchdog_stall``, both builds
+A fit result lost in the framer and exactly     ``watchdog_stall``, both builds
 one watchdog resync, recovery after it (DR-1)
 Calibration pulses after a delay, answered by   ``calibration``, both builds (delay 5 large, 0
 the front end, a second one while pending       small)
 Apply, resync in its drain, accepted apply      ``epoch_resync``, both builds
 (DR-8)
-Every register class through the pins, mostly  ``regs``, both builds
+Every register class through the pins, mostly   ``regs``, both builds
 at 1 MHz: refused and staged orbit lengths,
 staged ``BCR_VALUE``, read-only and unused
 addresses, a sample of every table in the
@@ -316,3 +316,54 @@ crossing. The frame header of each crossing must carry its epoch and an EPOCH
 flag exactly when its epoch differs from the previous crossing's. Fits of
 consecutive crossings overlap by ten cycles, so a coefficient read in the
 overlap passes with the bank of either crossing.
+
+Planted faults
+--------------
+
+A planted fault is a one-line change of the RTL that a test must catch. The
+rows are kept in ``dv/mutants/table.tsv`` with the file, line, class (control
+or data), catching test, old text, new text and status of each. ``make
+mutants`` applies every active row to its own copy of the RTL under
+``build/mutants``, builds the catching test at ``SIM_OPT=-O0`` and fails when
+the test still passes. A build error or a wall-clock time-out is never a kill.
+You can run chosen rows with ``scripts/mutants.py run --only``, naming their
+units with ``--units``. ``make mutants-check`` checks that the old text of
+every row is at its line and counts the rows by status and class.
+
+The table holds 34 rows: 30 active (15 control and 15 data), three proved
+equivalent and one waived. ``make mutants-prove`` runs the three proofs, and
+a row is marked proved only when its proof passes:
+
+=====  ==========================  =================================================
+Row    Proof                       What is proved
+=====  ==========================  =================================================
+M22    ``dv/mutants/M22.eqy``      eqy, SAT strategy with induction up to depth 5,
+                                   on ``msf_fit_arith`` at the large-build parameters
+M40    ``dv/mutants/M40.sby``      SymbiYosys miter of ``msf_i2c_target`` at the
+                                   parameters ``msf_top`` uses in both builds
+                                   (timeout 360,000 cycles), k-induction at depth 2
+M44    ``dv/mutants/M44.sby``      SymbiYosys miter of ``msf_watchdog`` with
+                                   ``msf_timer`` driving it, k-induction at depth 2
+=====  ==========================  =================================================
+
+Each miter holds the original module and the mutated copy, whose module is
+renamed with a ``_mutant`` suffix, on the same free inputs. Reset is asserted
+in the first cycle and is free afterwards, so it also covers a reset in
+mid-operation. From the second cycle on, every output of the two copies must
+match. Helper assertions relate the register states for the induction. Every
+voted register, filter, synchronizer and mismatch flop matches, except the
+mutated register, which may differ only where the row's reason says it is
+never read: the I2C timer while the state is ``IDLE``, and the watchdog lag
+while ``init_busy`` is high. The copies of a voted register can disagree in
+the first step of an induction, so depth 1 does not prove either row.
+
+The strap synchronizer and compare stage of the I2C target have no reset, so
+the M40 miter assumes that they start alike in both copies. Its
+``init_busy`` input is free. M44 holds only with the timer in the miter,
+because the lag's reset value is read when ``init_busy`` is low in the first
+cycle after reset, and the timer sets ``init_busy`` on every reset. The timer
+drives the watchdog in ``msf_top`` and in the fast-command testbench as well.
+Its resync input is free, which covers the resync that the watchdog feeds
+back to it. Neither miter injects upsets.
+
+M10 in the collector stays waived with the argument in its row.

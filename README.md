@@ -42,14 +42,17 @@ The test command is `.ci/run`. It runs these targets:
 | `make lint` | Verilator `-Wall` and slang on both builds, and a C syntax check of `sw/msf_regs.h` |
 | `make test` | model self-test, unit tests, top-level tests of both builds |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
-| `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (34 rows, 1 proved equivalent, 3 waived) |
+| `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (34 rows, 30 active, 3 proved equivalent, 1 waived) |
 
 Longer runs are `make loss`, `make efficiency` and `make loss-occupancy`
-(the small build's loss run below the target occupancy). `make synth` synthesizes
-the large build on ASAP7 through the OpenROAD flow (`FLOW_HOME` must point at
-it) and writes per-unit cells, flops, macros and the worst setup paths to
-`build/synth/report.txt`, and `make synth-small` does the same for the small
-build.
+(the small build's loss run below the target occupancy). `make mutants-prove`
+proves the planted faults marked equivalent with eqy and SymbiYosys (the
+SymbiYosys miters read the RTL with the yosys-slang plugin), and `make
+mutants-check` checks that every planted-fault row is at its line. `make
+synth` synthesizes the large build on ASAP7 through the OpenROAD flow
+(`FLOW_HOME` must point at it) and writes per-unit cells, flops, macros and
+the worst setup paths to `build/synth/report.txt`, and `make synth-small` does
+the same for the small build.
 
 ## Features
 
@@ -176,10 +179,16 @@ reports them without failing. Nothing here fails CI.
 - The fast-command decoder, I2C target and watchdog have four planted-fault
   rows each (M33 to M44, two control and two data, because the draw splits
   every count evenly between the classes). M40 and M44 survive their unit
-  tests and are waived as equivalent by the argument in their rows. Neither
-  was proved by eqy or mcy, because each rests on a register state that an
-  eqy partition does not see, so the table holds three waivers where the
-  requirements allow two.
+  tests and are proved equivalent by k-induction at depth 2 on SymbiYosys
+  miters of the original and mutated module (`make mutants-prove`), not by
+  eqy or mcy as the requirements name, because each rests on a register
+  state that an eqy partition cuts at a matched register. M44 is equivalent
+  only with `msf_timer` driving `init_busy`, as in `msf_top`. At the
+  watchdog's own ports, with `init_busy` low after reset, the lag's reset
+  value is read. Neither miter injects upsets. M10 is the one waiver left.
+- `scripts/mutants.py` keeps its copies and proofs under `build/` whatever
+  `BUILD` is set to, so two planted-fault runs in one checkout with
+  different `BUILD` folders share those copies.
 - The I2C target has no upset-injection test of its own.
 - `regs` samples each table instead of reading it whole, because one byte at
   1 MHz costs 3,240 cycles, about a second of simulation in the large build.
