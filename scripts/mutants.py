@@ -13,7 +13,8 @@ TABLE = "dv/mutants/table.tsv"
 HEADER = [
     "# Deliberate test bugs. Each row is a one-line fault applied to a copy of",
     "# the RTL in build/mutants, never to the product. Columns: id, unit, file,",
-    "# line, class, test, old text, new text, status (active, waived: reason).",
+    "# line, class, test, old text, new text, status (active, equivalent: proof",
+    "# and reason, waived: reason).",
 ]
 
 # Fault operators, tried in this order on a drawn line
@@ -251,6 +252,8 @@ def prove(args):
 
 def check(args):
     rows = load_table()
+
+    # Find each row's old text at its line
     failures = 0
     for row in rows:
         with open(row["file"]) as handle:
@@ -259,6 +262,8 @@ def check(args):
         if index >= len(content) or content[index].strip() != row["old"]:
             print(f"mutants: {row['id']} old text is not at {row['file']}:{row['line']}")
             failures += 1
+
+    # Count the rows by status and class
     counts = {}
     for row in rows:
         key = (row["status"].split(":")[0], row["kind"])
