@@ -452,7 +452,10 @@ port's pending-marker register when it is free. When every port's pending
 marker holds crossing k or a later one, the markers of k are cleared and the
 close of k is issued on the same cycle as any cluster, so a close costs no
 vote cycle. A port whose marker of k was dropped for bad parity therefore
-closes k with its marker of k + 1. A port with a
+closes k with its marker of k + 1. Because a pending marker always belongs to
+an open crossing, the close needs only the pending valid bits. The markers
+that a close retires are found in parallel with the decision, by comparing
+each pending crossing with k and with the deadline crossing. A port with a
 pending marker may go on issuing the clusters behind it, but a cluster is
 issued only while its crossing is at most eight past the closed-through
 number, so it never reaches the accumulator or collector bank of a crossing

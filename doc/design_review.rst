@@ -11,7 +11,8 @@ DR-1 to DR-12 came from the first review of the plan. DR-13 to DR-18 came from
 a second reading of the plan against the requirements, and were settled in the
 interface specification and the design before the units were written.
 DR-19 to DR-22 were found in the merge and the voter after they were written,
-and were fixed there. DR-23 was found by a failing top-level test.
+and were fixed there. DR-23 was found by a failing top-level test. DR-24 was
+found in a top-level upset run and changed the close rule of the merge.
 
 .. list-table::
    :header-rows: 1
@@ -237,3 +238,19 @@ and were fixed there. DR-23 was found by a failing top-level test.
        at once. An armed apply stays armed until its load.
      - ``epoch_double`` (an apply sent in phase 8, then one inside its copy),
        in both builds.
+   * - DR-24
+     - The close marker of k on one port fails its parity check and is
+       dropped. The merge waits for a marker of k on every port, so k stays
+       open until its forced close at cycle 90 and the markers of k + 1 to
+       k + 3 wait behind it. With the marker of k + 4 dropped as well, the
+       backlog reaches k + 7, which ``dr5_upsets`` (large build, seed 1)
+       once sent with the QUEUE flag and one cluster fewer than the model.
+     - serious
+     - A port's next marker implies a dropped one. Crossing k closes when
+       every port's pending marker holds k or a later crossing. The markers
+       of k are retired and later ones stay pending, and a crossing whose
+       implying marker has not arrived is still force-closed at cycle 90.
+     - Merge unit test (a marker dropped on one port, markers of one port
+       dropped for two crossings four apart under traffic, and a dropped
+       marker with its port idle past the deadline, against the test's own
+       reference of the close rule) in both builds, and ``dr5_upsets``.

@@ -72,7 +72,7 @@ module msf_merge #(
   wire                          deadline;
   wire    [          SEQ_W-1:0] deadline_early;
   wire    [          SEQ_W-1:0] normal_seq;
-  reg                           normal_close;
+  wire                          normal_close;
   wire                          close_now;
   wire                          forced_now;
   wire    [          SEQ_W-1:0] close_seq;
@@ -99,13 +99,12 @@ module msf_merge #(
   reg     [          INC_W-1:0] parity_count;
   reg     [      NUM_PORTS-1:0] pop;
   reg     [        ENTRY_W-1:0] grant_entry;
-  reg     [          SEQ_W-1:0] pend_distance;
+  wire    [      NUM_PORTS-1:0] pend_retire;
   integer                       grant_step;
   integer                       drop_step;
   integer                       parity_scan;
   integer                       mismatch_scan;
   integer                       pop_scan;
-  integer                       close_scan;
   integer                       pend_scan;
 
   // Voted output register
@@ -229,24 +228,20 @@ module msf_merge #(
     end
   end
 
-  assign head_pop   = pop;
+  assign head_pop = pop;
 
-  // Close when every port holds the next marker
+  // Close the next crossing when every port holds a marker. A pending marker
+  // is always of an open crossing, so it names the next crossing or, after a
+  // marker dropped for bad parity, a later one that implies it. Markers of
+  // later crossings stay pending for their own close.
   assign normal_seq = closed_through_reg + 1'b1;
+  assign normal_close = &pend_valid_reg;
 
-  always @* begin
-    normal_close = 1'b1;
-    for (close_scan = 0; close_scan < NUM_PORTS; close_scan = close_scan + 1) begin
-      if (!pend_valid_reg[close_scan] || (pend_seq_reg[close_scan*SEQ_W+:SEQ_W] != normal_seq)) begin
-        normal_close = 1'b0;
-      end
-    end
-  end
-
-  // Prefer the normal close when both name the same crossing
-  assign close_now  = normal_close || deadline;
-  assign close_seq  = deadline ? deadline_seq : normal_seq;
-  assign forced_now = deadline && !(normal_close && (deadline_seq == normal_seq));
+  // Prefer the normal close when both name the same crossing. Every close,
+  // closed-through step and forced-close report follows close_now.
+  assign close_now = normal_close || deadline;
+  assign close_seq = deadline ? deadline_seq : normal_seq;
+  assign forced_now = close_now && deadline && !(normal_close && (deadline_seq == normal_seq));
 
   // A resync in phase 8 of R - 1 closes everything before R
   always @* begin
@@ -261,17 +256,31 @@ module msf_merge #(
     end
   end
 
+  // Find the markers that each kind of close retires, in parallel with the
+  // close decision: the next crossing's own, or every one up to the deadline
+  generate
+    for (head = 0; head < NUM_PORTS; head = head + 1) begin : gen_pend
+      wire [SEQ_W-1:0] marker_seq;
+      wire [SEQ_W-1:0] deadline_gap;
+      wire             next_match;
+      wire             deadline_match;
+
+      assign marker_seq = pend_seq_reg[head*SEQ_W+:SEQ_W];
+      assign deadline_gap = marker_seq - deadline_seq;
+      assign next_match = (marker_seq == normal_seq);
+      assign deadline_match = deadline_gap[SEQ_W-1] || (deadline_gap == {SEQ_W{1'b0}});
+      assign pend_retire[head] = close_now && (deadline ? deadline_match : next_match);
+    end
+  endgenerate
+
   // Hold at most one marker per port
   always @* begin
-    pend_valid_next = pend_valid_reg;
+    pend_valid_next = pend_valid_reg & ~pend_retire;
     pend_seq_next   = pend_seq_reg;
     for (pend_scan = 0; pend_scan < NUM_PORTS; pend_scan = pend_scan + 1) begin
-      pend_distance = pend_seq_reg[pend_scan*SEQ_W+:SEQ_W] - closed_through_next;
       if (take_marker[pend_scan]) begin
         pend_valid_next[pend_scan] = 1'b1;
         pend_seq_next[pend_scan*SEQ_W+:SEQ_W] = head_seq[pend_scan*SEQ_W+:SEQ_W];
-      end else if (pend_distance[SEQ_W-1] || (pend_distance == {SEQ_W{1'b0}})) begin
-        pend_valid_next[pend_scan] = 1'b0;
       end
     end
     if (resync_load) begin

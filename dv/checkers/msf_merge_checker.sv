@@ -40,6 +40,13 @@ module msf_merge_checker #(
   reg           pend_error;
   reg     [7:0] pend_distance;
   integer       port;
+  bit           deadline_check;
+
+  // Let a test that holds closes back switch the deadline check off alone
+  initial begin
+    deadline_check = !$test$plusargs("merge_deadline_off");
+    if (!deadline_check) $display("merge checker: deadline check off");
+  end
 
   assign close_step = m_close_seq - close_last_reg;
   assign cluster_distance = m_clu_seq - closed_through;
@@ -104,9 +111,18 @@ module msf_merge_checker #(
   else $error("merge: cluster issued after a stall");
 
   // Close every crossing by its deadline
-  assert property (@(posedge clk) disable iff (rst)
+  a_close_deadline :
+  assert property (@(posedge clk) disable iff (rst || !deadline_check)
       (phase == 0) && !init_busy |-> deadline_distance[7] || (deadline_distance == 8'd0))
   else $error("merge: deadline missed");
+
+  // A normal close follows a cycle in which every port held a marker
+  assert property (@(posedge clk) disable iff (rst) $past(
+      !rst
+  ) && m_close_valid && !forced_close_valid |-> $past(
+      &pend_valid
+  ))
+  else $error("merge: normal close of %0d without a marker of every port", m_close_seq);
 
   assert property (@(posedge clk) disable iff (rst) forced_close_valid |-> m_close_valid)
   else $error("merge: forced close without a close");

@@ -132,12 +132,15 @@ module tb_merge #(
   int last_close;
   int last_marker;
   bit xing_bank[int];
-  int markers_taken[int];
+  int port_reached[P];
+  int close_due;
+  bit drop_marker[int][int];
   int close_cycle[int];
   bit forced[int];
   int queue_drops[int];
   bit must_force[int];
   bit may_force[int];
+  bit must_normal[int];
   int parity_drops;
   int parity_most;
   int issued_total;
@@ -211,9 +214,33 @@ module tb_merge #(
   endfunction
 
   function automatic void plan_markers(int xing);
-    for (int port = 0; port < P; port++)
-    planned[XING_CYCLES*xing+WINDOW_CLOSE].push_back(make_marker(port, xing));
+    for (int port = 0; port < P; port++) begin
+      entry_c e = make_marker(port, xing);
+      if (drop_marker.exists(port) && drop_marker[port].exists(xing)) begin
+        e.bits[SEQ_LSB+1] = ~e.bits[SEQ_LSB+1];
+        e.corrupt = 1'b1;
+      end
+      planned[XING_CYCLES*xing+WINDOW_CLOSE].push_back(e);
+    end
     if (xing > last_marker) last_marker = xing;
+  endfunction
+
+  // Hold back every write of one port from cycle first to cycle last, keeping
+  // their order ahead of the writes planned for last
+  function automatic void idle_port(int port, int first, int last);
+    entry_c held[$];
+    for (int when = first; when <= last; when++) begin
+      if (!planned.exists(when)) continue;
+      for (int i = 0; i < planned[when].size(); i++) begin
+        if (planned[when][i].port == port) begin
+          held.push_back(planned[when][i]);
+          planned[when].delete(i);
+          i--;
+        end
+      end
+    end
+    if (planned.exists(last)) held = {held, planned[last]};
+    planned[last] = held;
   endfunction
 
   // Light traffic of one crossing, written between two cycles of its window
@@ -257,7 +284,7 @@ module tb_merge #(
       else if (!e.marker) popped_clusters.push_back(e);
       else begin
         e.status = MARKER_TAKEN;
-        if (e.xing > closed_before) markers_taken[e.xing]++;
+        if (e.xing > port_reached[e.port]) port_reached[e.port] = e.xing;
       end
     end
 
@@ -269,16 +296,19 @@ module tb_merge #(
       end
       close_cycle[xing] = cycle;
       if (trace) begin
-        $display("trace cycle %0d: close %0d%s, markers %0d", cycle, xing,
-                 forced_close_valid ? " forced" : "", markers_taken[xing]);
+        $display("trace cycle %0d: close %0d%s, due %0d", cycle, xing,
+                 forced_close_valid ? " forced" : "", close_due);
       end
       forced[xing] = forced_close_valid;
       if (forced_close_valid && cycle != XING_CYCLES * xing + DEADLINE) begin
         fail($sformatf("forced close of %0d in cycle %0d of it", xing, cycle - XING_CYCLES * xing));
       end
-      if (!forced_close_valid && markers_taken[xing] != P) begin
-        fail($sformatf(
-             "normal close of %0d with %0d of %0d markers taken", xing, markers_taken[xing], P));
+      if (!forced_close_valid && close_due != xing) begin
+        fail($sformatf("normal close of %0d before every port held a marker of it or later",
+                       xing));
+      end
+      if (forced_close_valid && close_due == xing) begin
+        fail($sformatf("crossing %0d force-closed after every port held a marker", xing));
       end
       if (!forced_close_valid) begin
         foreach (clusters[i]) begin
@@ -295,6 +325,9 @@ module tb_merge #(
       last_close = xing;
     end else if (forced_close_valid) begin
       fail("forced close without a close");
+    end else if (close_due >= 0) begin
+      fail($sformatf("crossing %0d not closed the cycle after every port held a marker",
+                     close_due));
     end
 
     // Closed-through and deadline
@@ -382,6 +415,17 @@ module tb_merge #(
       fail($sformatf(
            "corrupt entry on port %0d popped without a parity drop", popped_corrupt[i].port));
     end
+
+    // Every port holds a marker of the next crossing or a later one, so the
+    // merge decides the close in this cycle and shows it in the next
+    close_due = -1;
+    begin
+      bit ready = 1'b1;
+      for (int port = 0; port < P; port++) begin
+        if (port_reached[port] <= last_close) ready = 1'b0;
+      end
+      if (ready) close_due = last_close + 1;
+    end
   endfunction
 
   // One clock cycle
@@ -445,7 +489,10 @@ module tb_merge #(
     clusters.delete();
     stall_plan.delete();
     xing_bank.delete();
-    markers_taken.delete();
+    foreach (port_reached[port]) port_reached[port] = FIRST_LIVE - 1;
+    close_due = -1;
+    drop_marker.delete();
+    must_normal.delete();
     close_cycle.delete();
     forced.delete();
     queue_drops.delete();
@@ -505,6 +552,11 @@ module tb_merge #(
     foreach (must_force[xing]) begin
       if (!(close_cycle.exists(xing) && forced[xing])) begin
         fail($sformatf("%s: crossing %0d not force-closed", name, xing));
+      end
+    end
+    foreach (must_normal[xing]) begin
+      if (!(close_cycle.exists(xing) && !forced[xing])) begin
+        fail($sformatf("%s: crossing %0d not closed by its markers", name, xing));
       end
     end
     if (expect_parity >= 0 && parity_drops != expect_parity) begin
@@ -677,18 +729,79 @@ module tb_merge #(
         plan_cluster(XING_CYCLES * xing + 30, e);
       end
     end
-    must_force[k] = 1'b1;
+    must_normal[k] = 1'b1;
     run_to(k + 16);
     drain(4);
-    if (close_cycle.exists(k) && close_cycle[k] != XING_CYCLES * k + DEADLINE) begin
-      fail($sformatf("parity: close of %0d in cycle %0d of it", k, close_cycle[k] - XING_CYCLES * k
-           ));
-    end
     if (parity_most < 2) begin
       fail($sformatf("parity: at most %0d corrupt entries popped in one cycle", parity_most));
     end
     $display("parity: up to %0d corrupt entries popped in one cycle", parity_most);
     check_case("parity", 1'b0, 3 + P);
+  endtask
+
+  // Report the close of a crossing relative to its own start
+  function automatic void report_close(string name, int xing);
+    if (close_cycle.exists(xing)) begin
+      string how = forced[xing] ? "by force" : "by its markers";
+      $display("%s: crossing %0d closed in cycle %0d %s", name, xing,
+               close_cycle[xing] - XING_CYCLES * xing, how);
+    end else begin
+      $display("%s: crossing %0d never closed", name, xing);
+    end
+  endfunction
+
+  // A close marker dropped for bad parity, implied by the port's next marker
+  task automatic run_marker_drop();
+    int k = FIRST_LIVE + 6;
+    int port = $urandom_range(0, P - 1);
+    $display("marker_drop: marker of crossing %0d dropped on port %0d", k, port);
+    reset_dut();
+    drop_marker[port][k] = 1'b1;
+    for (int xing = FIRST_LIVE; xing < k + 12; xing++) plan_light(xing, 0, 62, 2, 2);
+    must_normal[k] = 1'b1;
+    run_to(k + 12);
+    drain(4);
+    report_close("marker_drop", k);
+    check_case("marker_drop", 1'b0, 1);
+  endtask
+
+  // Markers of one port dropped for two crossings four apart under traffic.
+  // Neither crossing may wait for its deadline, and no later crossing may
+  // lose a cluster to a forced close.
+  task automatic run_marker_drop_twice(int load_pct);
+    int k = FIRST_LIVE + 20;
+    $display("marker_drop_twice: markers of crossings %0d and %0d dropped on port 0, load %0d%%", k,
+             k + 4, load_pct);
+    reset_dut();
+    drop_marker[0][k] = 1'b1;
+    drop_marker[0][k+4] = 1'b1;
+    run_to(FIRST_LIVE);
+    while (cycle < XING_CYCLES * (k + 20)) traffic_cycle(load_pct);
+    drain(4);
+    must_normal[k] = 1'b1;
+    must_normal[k+4] = 1'b1;
+    for (int xing = k; xing <= k + 8; xing++) report_close("marker_drop_twice", xing);
+    check_case("marker_drop_twice", 1'b0, 2);
+  endtask
+
+  // A dropped marker whose port writes nothing until past the deadline: the
+  // crossing is force-closed at cycle 90 and the next one closes with the
+  // port's next marker
+  task automatic run_marker_drop_idle();
+    int k = FIRST_LIVE + 6;
+    $display("marker_drop_idle: marker of crossing %0d dropped on port 0, port idle to cycle %0d",
+             k, DEADLINE + 1);
+    reset_dut();
+    drop_marker[0][k] = 1'b1;
+    for (int xing = FIRST_LIVE; xing < k + 12; xing++) plan_light(xing, 0, 62, 2, 1);
+    idle_port(0, XING_CYCLES * k + WINDOW_CLOSE + 1, XING_CYCLES * k + DEADLINE + 1);
+    must_force[k] = 1'b1;
+    must_normal[k+1] = 1'b1;
+    run_to(k + 12);
+    drain(4);
+    report_close("marker_drop_idle", k);
+    report_close("marker_drop_idle", k + 1);
+    check_case("marker_drop_idle", 1'b0, 1);
   endtask
 
   // Plan one cycle of random traffic and stall pulses, then run it
@@ -783,6 +896,8 @@ module tb_merge #(
     end
     last_close = first - 1;
     if (last_marker < last_close) last_marker = last_close;
+    foreach (port_reached[port]) port_reached[port] = last_close;
+    close_due = -1;
     first_live_now = first;
     $display("resync: acts at crossing %0d, %0d clusters removed so far", first, removed_total);
   endfunction
@@ -910,6 +1025,9 @@ module tb_merge #(
 
     run_flood();
     run_parity();
+    run_marker_drop();
+    run_marker_drop_twice(85);
+    run_marker_drop_idle();
     run_random(xings);
     run_resync(60);
     run_voted();

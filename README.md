@@ -159,14 +159,6 @@ reports them without failing. Nothing here fails CI.
   left their port unflipped, because the queue had already copied them out
   of `mem` towards its head. That copy has no backdoor name in
   `doc/design.rst`, so upsets in it are not injected.
-- A close marker dropped for bad parity leaves its crossing open until the
-  forced close at cycle 90, and the later crossings' markers wait behind it
-  in the merge. Before the merge and voter voting changes, `dr5_upsets`
-  (large build, seed 1) showed this spreading beyond the crossing hit:
-  crossing 1707 was sent with the QUEUE flag and one cluster fewer than the
-  model after the markers of crossings 1700 and 1704 were dropped. The runs
-  after those changes showed no such frame, but the barrier is unchanged, so
-  it can recur at a higher occupancy.
 - `CELL_PARITY_ERRORS` is checked in `accumulator_upsets` only as at most the
   cells hit, because a flipped cell can be overwritten by a write already in
   flight, or wait for a sweep pass beyond the end of the run.
