@@ -455,7 +455,11 @@ vote cycle. A port whose marker of k was dropped for bad parity therefore
 closes k with its marker of k + 1. Because a pending marker always belongs to
 an open crossing, the close needs only the pending valid bits. The markers
 that a close retires are found in parallel with the decision, by comparing
-each pending crossing with k and with the deadline crossing. A port with a
+each pending crossing with k and with the deadline crossing. Every close,
+step of the closed-through number and forced-close report follows one
+decision signal, ``u_merge.close_now``. Forcing it low holds every close back
+and leaves the merge as a merge that stops closing would be, which is how the
+testbench makes a crossing without a close for the watchdog. A port with a
 pending marker may go on issuing the clusters behind it, but a cluster is
 issued only while its crossing is at most eight past the closed-through
 number, so it never reaches the accumulator or collector bank of a crossing

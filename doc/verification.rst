@@ -68,6 +68,8 @@ Record                                                     Written when
 ``P <xing> <phase>``                                       ``cal_pulse`` is high in crossing xing
 ``W <xing>``                                               the testbench clears the fit result of crossing
                                                            xing in the framer before its frame is built
+``O <xing>``                                               the testbench holds back every close of the merge
+                                                           from crossing xing on, until the next resync
 ``U <xing> <bank> <offset> <byte>``                        a bank byte is deposited in crossing xing
 ``S <xing> <phase> <address> <byte>``                      a register byte written over I2C is acknowledged;
                                                            xing and phase (decimal) are those of the ninth
@@ -97,6 +99,21 @@ records. The ``epoch`` test forces the apply inputs of ``msf_config``
 instead of sending the command, and it deposits bytes only into the shadow
 bank, well away from an epoch boundary or a copy. The model cannot place the end of a copy exactly, so an apply
 received less than 520 cycles after a drain ends fails the check.
+
+The ``watchdog_close`` test makes a crossing without a close. It forces
+``u_merge.close_now`` low once crossing 149 has closed and releases it in
+phase 0 of the resync crossing, so crossing 150 and every later one stay
+open. With ``WATCHDOG`` at 2 the watchdog finds 150 open in phase 0 of
+crossing 162, the resync acts at the start of 163, and the receiver model
+expects alignment frames in slots 163 to 176. No hits are sent for crossings
+151 to 162, which wait behind the held close and are discarded, so that no
+port queue fills. The run is started with ``+merge_deadline_off``, which turns
+off the merge checker's deadline assertion and nothing else. The testbench
+requires exactly one watchdog resync, no command resync, no forced close and
+no queue drop. The model does not read the ``O`` record, so it predicts
+neither this resync nor its alignment frames and still counts the candidate
+overflows of the held crossing at its close, and the model check of this test
+fails.
 
 The model commits every ``S`` record into the shadow bank that is current at
 its crossing, and holds one received from the first crossing of an epoch to the
@@ -168,6 +185,13 @@ End-of-window bursts with the watchdog on and   ``watchdog_burst``, both builds
 no resync (DR-1)
 A fit result lost in the framer and exactly    ``watchdog_stall``, both builds
 one watchdog resync, recovery after it (DR-1)
+A crossing without a close by its deadline     ``watchdog_close``, both builds
+plus the margin, exactly one watchdog
+resync, recovery after it (DR-1)
+A close marker dropped for bad parity, alone,  merge unit test, both builds
+on one port for two crossings four apart
+under traffic, and with its port idle past
+the deadline (DR-24)
 Calibration pulses after a delay, answered by   ``calibration``, both builds (delay 5 large, 0
 the front end, a second one while pending       small)
 Apply, resync in its drain, accepted apply      ``epoch_resync``, both builds

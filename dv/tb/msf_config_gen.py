@@ -30,6 +30,7 @@ TESTS = (
     "resync",
     "watchdog_burst",
     "watchdog_stall",
+    "watchdog_close",
     "calibration",
     "epoch_resync",
     "regs",
@@ -72,6 +73,7 @@ COMMAND_GLOBALS = {
     "resync": {CAL_DELAY: 6},
     "watchdog_burst": {WATCHDOG: 1},
     "watchdog_stall": {WATCHDOG: 2},
+    "watchdog_close": {WATCHDOG: 2},
     "calibration": {CAL_DELAY: {"large": 5, "small": 0}},
 }
 

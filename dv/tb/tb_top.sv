@@ -1240,6 +1240,82 @@ module tb_top #(
     end
   endtask
 
+  // Hold back the closes of the merge from one crossing on
+  // Forcing the merge's close decision low keeps its closed-through number,
+  // pending markers and outputs as a merge that stops closing would leave them,
+  // so only the merge checker's deadline check fails, and the run turns it off
+  // with +merge_deadline_off. The force ends in phase 0 of the resync crossing.
+  localparam integer CloseWatchdogXings = 11;
+  localparam integer MarkerWriteCycle = 63;
+  int hold_close_xing = -1;
+  int hold_resync_xing = -1;
+  bit close_held = 0;
+  bit close_released = 0;
+
+  always @(negedge clk) begin
+    int hold_start;
+    if (!rst && hold_close_xing >= 0 && !close_held) begin
+      hold_start = XingCycles * (hold_close_xing - 1) + MarkerWriteCycle;
+      if (int'(cycle_count) >= hold_start && dut.u_merge.closed_through == 8'(hold_close_xing - 1))
+      begin
+        force dut.u_merge.close_now = 1'b0;
+        close_held = 1;
+        $fdisplay(log_fd, "O %0d", hold_close_xing);
+        $display("tb: closes held back from crossing %0d in crossing %0d phase %0d", hold_close_xing,
+                 current_xing(), cycle_count % XingCycles);
+      end else if (int'(cycle_count) >= XingCycles * hold_close_xing + MarkerWriteCycle) begin
+        tb_error($sformatf("crossing %0d not closed before the markers of %0d", hold_close_xing - 1,
+                           hold_close_xing));
+        hold_close_xing = -1;
+      end
+    end
+    if (close_held && !close_released && int'(cycle_count) == XingCycles * hold_resync_xing) begin
+      release dut.u_merge.close_now;
+      close_released = 1;
+      $display("tb: closes released in crossing %0d, closed through %0d", current_xing(),
+               dut.u_merge.closed_through);
+      if (dut.u_merge.closed_through != 8'(hold_resync_xing - 1)) begin
+        tb_error($sformatf("closed through %0d after the resync of %0d", dut.u_merge.closed_through,
+                           hold_resync_xing));
+      end
+    end
+  end
+
+  // Test: a crossing without a close by its deadline plus the margin is a stall, and the
+  // watchdog resyncs once
+  task automatic test_watchdog_close();
+    int held = 150;
+    int resync = held + CloseWatchdogXings + watchdog_margin;
+    if (watchdog_margin == 0) tb_error("watchdog_close needs WATCHDOG above zero");
+    for (int xing = FirstTrafficXing; xing < FirstTrafficXing + crossings; xing++) begin
+      wait_xing(xing);
+      if (xing == held - 1) begin
+        hold_close_xing  = held;
+        hold_resync_xing = resync;
+        u_receiver.resyncs.push_back(resync);
+        $display("tb: closes to be held from crossing %0d, resync expected in crossing %0d", held,
+                 resync);
+      end
+
+      // Send nothing for the crossings that wait behind the held close
+      if (xing > held && xing < resync) continue;
+      if (xing % 2 == 0 || xing == held) send_track(xing, NUM_LAYERS / 4, 0, 1);
+      send_layer_noise(xing, 1);
+      if (xing == resync + 1) begin
+        $display("tb: crossing %0d, WATCHDOG_RESYNCS %0d, RESYNCS %0d", xing,
+                 counter(CntWatchdogResyncs), counter(CntResyncs));
+      end
+    end
+    finish_traffic();
+    if (!close_released) tb_error($sformatf("closes from crossing %0d never held and released", held));
+    if (counter(CntWatchdogResyncs) != 1 || counter(CntResyncs) != 0) begin
+      tb_error($sformatf("WATCHDOG_RESYNCS %0d and RESYNCS %0d, expected 1 and 0",
+                         counter(CntWatchdogResyncs), counter(CntResyncs)));
+    end
+    expect_zero(CntForcedCloses, "FORCED_CLOSES");
+    expect_zero(CntQueueDrops, "QUEUE_DROPS");
+  endtask
+
   // Test: calibration pulses answered by the front end, one dropped while pending
   task automatic test_calibration();
     answer_calibration = 1;
@@ -2096,7 +2172,7 @@ module tb_top #(
       "reset_mid": crossings = 200;
       "epoch": crossings = 430;
       "bcr_move", "orbit", "calibration", "epoch_resync", "watchdog_burst": crossings = 420;
-      "watchdog_stall": crossings = 300;
+      "watchdog_stall", "watchdog_close": crossings = 300;
       "resync": crossings = 600;
       "upsets", "accumulator_upsets", "dr5_upsets": crossings = 2500;
       default: crossings = 800;
@@ -2172,6 +2248,7 @@ module tb_top #(
       "resync": fork test_resync(); join
       "watchdog_burst": fork test_watchdog_burst(); join
       "watchdog_stall": fork test_watchdog_stall(); join
+      "watchdog_close": fork test_watchdog_close(); join
       "calibration": fork test_calibration(); join
       "epoch_resync": fork test_epoch_resync(); join
       "upsets", "accumulator_upsets", "dr5_upsets": begin

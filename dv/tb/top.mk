@@ -6,6 +6,9 @@ TOP_SOURCES := $(wildcard rtl/*.v) $(wildcard rtl/*.vh) $(wildcard rtl/*.f) \
 TOP_PARAMS_large :=
 TOP_PARAMS_small := $(SMALL_PARAMS)
 
+# Plusargs that a test adds to its run, by test name
+TOP_PLUSARGS_watchdog_close := +merge_deadline_off
+
 # Short runs in make test, as build:test:seed
 TOP_TESTS := \
   large:random:1 large:random:2 small:random:1 small:random:2 \
@@ -26,6 +29,7 @@ TOP_TESTS := \
   large:resync:1 small:resync:1 \
   large:watchdog_burst:1 small:watchdog_burst:1 \
   large:watchdog_stall:1 small:watchdog_stall:1 \
+  large:watchdog_close:1 small:watchdog_close:1 \
   large:calibration:1 small:calibration:1 \
   large:epoch_resync:1 small:epoch_resync:1 \
   large:upsets:1 small:upsets:1 \
@@ -65,7 +69,7 @@ top-$(4): $(BUILD)/top_$(1)/Vtb_top
 	$(PYTHON) dv/tb/msf_config_gen.py --build $(1) --test $(2) --seed $(3) --out $$$$dir/config.txt \
 	  >$$$$dir/config.log 2>&1 || { cat $$$$dir/config.log; echo "FAIL: top $(4) configuration"; exit 1; }; \
 	status=0; $(BUILD)/top_$(1)/Vtb_top +config=$$$$dir/config.txt +log=$$$$dir/run.log +test=$(2) \
-	  +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3) $(5) >$$$$dir/sim.log 2>&1 || status=$$$$?; \
+	  +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3) $(TOP_PLUSARGS_$(2)) $(5) >$$$$dir/sim.log 2>&1 || status=$$$$?; \
 	if [ $$$$status -ne 0 ] || ! grep -q '^PASS' $$$$dir/sim.log || grep -q '^FAIL' $$$$dir/sim.log; then \
 	  grep -E '^(ERROR|FAIL)|%Error' $$$$dir/sim.log | head -20; echo "FAIL: top $(4) simulation"; exit 1; \
 	fi; \
@@ -88,7 +92,8 @@ $(foreach run,$(TOP_LOSS_TESTS) $(TOP_EFFICIENCY_TESTS),$(eval $(call TOP_RUN_RU
 # the README's known issues. make test-known runs them and reports each one
 # without failing.
 TOP_KNOWN_FAILING := \
-  large:dr5_upsets:1
+  large:dr5_upsets:1 \
+  large:watchdog_close:1 small:watchdog_close:1
 TOP_CI_TESTS := $(filter-out $(TOP_KNOWN_FAILING),$(TOP_TESTS))
 
 test-top: $(foreach run,$(TOP_CI_TESTS),top-$(call top_name,$(run)))

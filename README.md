@@ -122,10 +122,18 @@ or a weakness found so far. Tests that fail are listed in
 reports them without failing. Nothing here fails CI.
 
 - Top-level runs that fail today (`make test-known`):
-  - `dr5_upsets` in the large build: 2 of 149 flipped queue entries (a
-    sequence bit of a cluster of crossings 768 and 2085) never left their
+  - `dr5_upsets` in the large build: 2 of 150 flipped queue entries (a
+    sequence bit of a cluster of crossings 768 and 1459) never left their
     port, neither flipped nor as they were, so the entry was lost without a
     parity drop. The cause was not settled. The small build passes.
+  - `watchdog_close` in both builds: the simulation passes its own checks
+    (one watchdog resync in the crossing the specification gives, alignment
+    frames after it, no forced close or queue drop), but the reference model
+    does not read the `O` record that names the crossing whose close is held
+    back. It therefore predicts neither the watchdog resync nor the 14
+    alignment frames, and in the small build it also counts a candidate
+    overflow of the held crossing, which never closed, so the model check
+    fails.
 - Bandwidth limit of the small build: its two ports carry four layers and
   cannot carry every strip within its window at Poisson mean 6, so `make
   loss` fails for the small build. Over 100,000 crossings the front-end
@@ -185,11 +193,10 @@ reports them without failing. Nothing here fails CI.
   testbench checks.
 - `watchdog_stall` makes its stall by clearing one fit result in the framer's
   voted entry-valid register (all three copies) after the result arrives and
-  before its frame is built. A crossing whose close never arrives is not made
-  at the top level, because holding a close would trip the merge checker's
-  deadline assertion, which has no name to switch off on its own. The
-  watchdog's check for a crossing without a close is therefore not run in a
-  top-level test.
+  before its frame is built. `watchdog_close` makes a crossing without a close
+  by forcing the merge's close decision low, and runs with the merge
+  checker's deadline assertion turned off (`+merge_deadline_off`), so that
+  run does not check the deadline of any crossing.
 - The voter takes one vote cycle in four once its sweep credit reaches its
   limit, so sustained traffic above three clusters in four cycles for more
   than about 250 cycles loses vote capacity. Poisson mean 6 never reaches that
