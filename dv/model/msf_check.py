@@ -59,6 +59,7 @@ class Run:
         self.reads = []
         self.upsets = set()
         self.upset_counts = {}
+        self.vote_upsets = []
         self.unpredicted = set()
         self.upset_records = False
 
@@ -145,6 +146,12 @@ def parse_log(path, build):
                     current.withheld.append(int(fields[1]))
                 elif tag == "E" and len(fields) == 2:
                     current.upsets.add(int(fields[1]))
+                    current.upset_records = True
+                elif tag == "V" and len(fields) == 4:
+                    upset = (int(fields[1]), int(fields[2]), int(fields[3]))
+                    if not msf.VOTES_FIRST <= upset[1] <= msf.VOTES_LAST or upset[0] < 0:
+                        raise LogError("not a voted-register upset")
+                    current.vote_upsets.append(upset)
                     current.upset_records = True
                 elif tag in ("Y", "X") and len(fields) == 2:
                     counter = int(fields[1])
@@ -452,11 +459,16 @@ class Checker:
                 low, high = expected[counter]
                 expected[counter] = (max(0, low - spread), min(high + spread, limit))
 
-        # Each upset record adds one to its counter, and a run with upsets expects no other count
+        # Each upset record adds one to its counter, the model counts the voted registers
+        # corrected, and a run with upsets expects no other count
         if run.upset_records:
+            votes = msf.vote_upset_counts(run.vote_upsets)
+            if run.vote_upsets:
+                print(f"check: run {index}: {len(run.vote_upsets)} voted-register upsets, "
+                      f"{votes.get(msf.VOTE_MISMATCHES, 0)} registers corrected")
             for counter in UPSET_COUNTERS:
                 if counter not in run.unpredicted:
-                    expected[counter] = exact(run.upset_counts.get(counter, 0))
+                    expected[counter] = exact(run.upset_counts.get(counter, 0) + votes.get(counter, 0))
 
         for counter in sorted(seen):
             name = msf.COUNTER_NAMES[counter]

@@ -119,6 +119,9 @@ COUNTER_NAMES = (
 )
 COUNTER_BASE = 0x8100
 COUNTER_MAX = 0xFFFF
+VOTE_MISMATCHES = 9
+VOTES_FIRST = 20
+VOTES_LAST = 30
 
 # Bank layout
 BANK_BYTES = 0x4000
@@ -177,6 +180,26 @@ FCMD_DELAY = 2
 WATCHDOG_SLOT_DELAY = LATENCY + 1
 
 POPCOUNT = np.array([bin(value).count("1") for value in range(256)], dtype=np.int64)
+
+
+def vote_upset_counts(upsets):
+    """Return the counter increments of voted-register upsets.
+
+    Each upset is (cycle, unit counter, register). Every register corrected in
+    a cycle counts once in its unit's VOTES_ counter and once in
+    VOTE_MISMATCHES, so two registers of one unit corrected in one cycle count
+    two, and two flips of one register in one cycle count one.
+    """
+    corrected = {}
+    for cycle, counter, register in upsets:
+        if not VOTES_FIRST <= counter <= VOTES_LAST:
+            raise ValueError(f"counter {counter} is not a VOTES_ counter")
+        corrected[(cycle, register)] = counter
+    counts = {}
+    for counter in corrected.values():
+        counts[counter] = counts.get(counter, 0) + 1
+        counts[VOTE_MISMATCHES] = counts.get(VOTE_MISMATCHES, 0) + 1
+    return {counter: min(count, COUNTER_MAX) for counter, count in counts.items()}
 
 
 class ConfigError(Exception):

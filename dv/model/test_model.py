@@ -321,6 +321,33 @@ def test_checker():
     code, last = run_checker("record", config_lines, bad)
     check("checker rejects an unknown record", (code, last.startswith("FAIL")), (1, True))
 
+    # Count two voted registers of one unit corrected in one cycle as two
+    upsets = ["V 1000 21 5", "V 1000 21 6", "V 1000 21 6", "V 2000 20 1", "Y 6"]
+    values = {6: 1, 9: 3, 20: 1, 21: 2}
+    counted = log + upsets + [f"N {counter:x} {values.get(counter, 0):x}"
+                              for counter in list(range(6, 12)) + list(range(20, 31))]
+    check("checker counts corrected registers",
+          run_checker("votes", config_lines, counted), (0, "PASS"))
+    cycles = [line.replace("N 15 2", "N 15 1").replace("N 9 3", "N 9 2") for line in counted]
+    code, last = run_checker("vote_cycles", config_lines, cycles)
+    check("checker catches a count of cycles", (code, last.startswith("FAIL")), (1, True))
+    bad = log + ["V 1000 9 5"]
+    code, last = run_checker("vote_counter", config_lines, bad)
+    check("checker rejects a vote upset of another counter", (code, last.startswith("FAIL")), (1, True))
+
+
+def test_vote_upsets():
+    check("one upset", msf.vote_upset_counts([(10, 20, 3)]), {20: 1, 9: 1})
+    check("two registers of one unit in one cycle",
+          msf.vote_upset_counts([(10, 28, 3), (10, 28, 4)]), {28: 2, 9: 2})
+    check("one register flipped twice in one cycle",
+          msf.vote_upset_counts([(10, 23, 7), (10, 23, 7)]), {23: 1, 9: 1})
+    check("one register in two cycles",
+          msf.vote_upset_counts([(10, 23, 7), (11, 23, 7)]), {23: 2, 9: 2})
+    check("two units in one cycle",
+          msf.vote_upset_counts([(10, 21, 1), (10, 30, 2)]), {21: 1, 30: 1, 9: 2})
+    check("no upset", msf.vote_upset_counts([]), {})
+
 
 def test_epoch():
     build = msf.BUILDS["small"]
@@ -500,7 +527,7 @@ def test_registers():
 
 def main():
     for test in (test_crc, test_alignment, test_small_frame, test_clusters, test_lateness,
-                 test_candidates, test_vote_random, test_fit, test_checker, test_epoch,
+                 test_candidates, test_vote_random, test_fit, test_checker, test_vote_upsets, test_epoch,
                  test_fcmd_decode, test_commands, test_resync, test_registers):
         print(f"test: {test.__name__}")
         try:
