@@ -216,7 +216,9 @@ and were fixed there. DR-23 was found by a failing top-level test.
      - Voter unit test (three stage checks failing in one cycle, bad cells in
        several banks and lanes removed by one sweep, offset double errors in
        three lanes for one cluster) and merge unit test (a corrupt entry on
-       every port at once).
+       every port at once). At the top level, ``dr5_upsets`` flips two port
+       heads and two lane stage fields in one cycle, and ``upsets`` flips two
+       voted registers of one unit in one cycle for every ``VOTES_`` counter.
    * - DR-22
      - The voter lane corrects the selected offset codeword and subtracts it
        from the centroid in one cycle, which exceeds the 2.78 ns period on

@@ -83,6 +83,10 @@ Record                                                     Written when
                                                            frame may then differ from the model
 ``Y <index>``                                              an upset must advance counter index (decimal) by
                                                            one
+``V <cycle> <index> <register>``                           one copy of a voted register is flipped in the
+                                                           cycle (decimal, from reset). Index is the unit's
+                                                           ``VOTES_`` counter and register a number of the
+                                                           register within the run (both decimal)
 ``X <index>``                                              counter index (decimal) is not predicted in this
                                                            run
 =========================================================  ===================================================
@@ -206,6 +210,11 @@ Three flops per voted bit after synthesis       ``make synth`` (not yet run on t
 Accumulator upsets confined to one crossing     ``accumulator_upsets``, both builds
 Upsets in parity-checked queue and pipeline     ``dr5_upsets``, both builds
 fields (DR-5)
+Two voted registers of one unit, two port       ``upsets`` and ``dr5_upsets``, both builds
+heads and two lane stage fields in one cycle
+(DR-21)
+A close marker dropped for bad parity, alone    ``marker_upsets``, both builds
+and two of one port four crossings apart
 ==============================================  =====================================================
 
 Measures
@@ -271,13 +280,25 @@ of the design document, so a register missing from either side fails the run.
 A table word is hit again only after the scrub has written it back. Every
 frame must match the model bit for bit.
 
-Every upset writes a ``Y`` record for each counter it must advance, following
-the counting rules of the interface specification: ``VOTE_MISMATCHES`` and the
-unit's own ``VOTES_`` counter for a voted upset, ``ECC_CORRECTED`` for a table
+Every 50th upset is preceded by a pair: one copy each of two different voted
+registers of one unit counter, flipped at the same clock edge. The pairs take
+the eleven ``VOTES_`` counters in turn, so each unit takes three or four, and a
+pair may join two sub-units that share a counter (the decoder and the
+watchdog, the voter and the hit buffer, two intake ports). Eight cycles later
+the testbench requires the unit's counter and ``VOTE_MISMATCHES`` to have
+grown by exactly two, and it names the pair's cycle and registers when they
+have not.
+
+A voted upset writes a ``V`` record, and the reference model applies the
+counting rule of the interface specification to them: every register
+corrected in a cycle counts once in its unit's ``VOTES_`` counter and once in
+``VOTE_MISMATCHES``, so two registers of one unit in one cycle count two and a
+register flipped twice in one cycle counts one. Every other upset writes a
+``Y`` record for each counter it must advance: ``ECC_CORRECTED`` for a table
 word, ``QUEUE_PARITY_DROPS`` for a queue entry that reaches the merge flipped
 and ``PIPE_PARITY_DROPS`` for a voter lane stage field. In a run with upset
 records the checker requires ``QUEUE_PARITY_DROPS`` to ``ECC_UNCORRECTABLE``
-and every ``VOTES_`` counter to equal their ``Y`` counts exactly, except a
+and every ``VOTES_`` counter to equal the model's count exactly, except a
 counter named by an ``X`` record. The testbench checks the same counts at the
 end of the run.
 
@@ -301,6 +322,32 @@ lane (the read, modify and write stage fields and their parity bits), taking
 the fields in turn. Each must count exactly once in ``PIPE_PARITY_DROPS``. In
 both cases the run log names the crossing of the entry or of the operation in
 the stage, and only that crossing may differ from the model.
+
+Every tenth upset also flips two lane stage fields in one cycle, either in two
+lanes or in two stages of one lane (two fields under one stage parity would
+cancel), and both must count. Another tenth flips the parity of the head
+entries of ports 0 and 1 in one cycle. The head register has no backdoor name,
+so the flip goes onto the port's ``head_entry`` output, as a deposit when that
+output is the register itself and as a force held to the next falling edge
+otherwise. Both entries must leave their ports with bad parity, and the merge
+must report two parity drops in one cycle.
+
+The ``marker_upsets`` test runs random traffic for 300 crossings and flips the
+parity bit of a close marker in a port queue while it waits behind the head.
+To hold the marker there, the test sends a cluster on each layer of the port
+late in the window, so the marker is written behind them at the close. It drops
+one marker alone and then the markers of crossings k and k + 4 of one port,
+and it moves to a later crossing when a marker is not caught. A dropped marker
+changes no frame, because a port writes its clusters of k ahead of its marker
+of k and the crossing closes no later than its deadline, so every cluster of k
+is voted by then. The run log therefore names none of these crossings and
+every frame is compared bit for bit. The testbench follows each dropped marker
+to the merge, finds the next marker of its port and the close of its crossing
+(``m_close_valid`` of the merge), and requires a normal close at most three
+cycles after both that marker and the markers of the crossing on the other
+ports have reached the merge. If they reach it too close to the deadline, the
+crossing may be force-closed, and the run log names it. ``FORCED_CLOSES`` must
+count only those, and ``QUEUE_DROPS`` must stay at zero.
 
 Invariants. Two checkers run in every top-level test. The voting checker,
 bound to ``msf_tmr_reg``, requires that the output is the bitwise vote of the

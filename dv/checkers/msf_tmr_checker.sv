@@ -23,19 +23,22 @@ module msf_tmr_checker #(
   initial index = msf_upset_pkg::enroll($sformatf("%m"), WIDTH);
 
   // Flip one bit of one copy when the injector picks this register
-  // The flip lands between clock edges, as an upset would, so the next edge sees it.
+  // The flip lands between clock edges, as an upset would, so the next edge sees it. Either
+  // request slot can name the register.
   always @(negedge clk) begin
-    if (msf_upset_pkg::pending_register == index) begin
-      case (msf_upset_pkg::pending_copy)
-        0: u_copy_a.value_reg[msf_upset_pkg::pending_bit%WIDTH] =
-            ~u_copy_a.value_reg[msf_upset_pkg::pending_bit%WIDTH];
-        1: u_copy_b.value_reg[msf_upset_pkg::pending_bit%WIDTH] =
-            ~u_copy_b.value_reg[msf_upset_pkg::pending_bit%WIDTH];
-        default:
-        u_copy_c.value_reg[msf_upset_pkg::pending_bit%WIDTH] =
-            ~u_copy_c.value_reg[msf_upset_pkg::pending_bit%WIDTH];
-      endcase
-      msf_upset_pkg::pending_register = -1;
+    for (int slot = 0; slot < msf_upset_pkg::Slots; slot++) begin
+      if (msf_upset_pkg::pending_register[slot] == index) begin
+        case (msf_upset_pkg::pending_copy[slot])
+          0: u_copy_a.value_reg[msf_upset_pkg::pending_bit[slot]%WIDTH] =
+              ~u_copy_a.value_reg[msf_upset_pkg::pending_bit[slot]%WIDTH];
+          1: u_copy_b.value_reg[msf_upset_pkg::pending_bit[slot]%WIDTH] =
+              ~u_copy_b.value_reg[msf_upset_pkg::pending_bit[slot]%WIDTH];
+          default:
+          u_copy_c.value_reg[msf_upset_pkg::pending_bit[slot]%WIDTH] =
+              ~u_copy_c.value_reg[msf_upset_pkg::pending_bit[slot]%WIDTH];
+        endcase
+        msf_upset_pkg::pending_register[slot] = -1;
+      end
     end
   end
 

@@ -41,6 +41,7 @@ TESTS = (
     "upsets",
     "accumulator_upsets",
     "dr5_upsets",
+    "marker_upsets",
 )
 
 # Bank layout offsets

@@ -5,11 +5,13 @@
 package msf_upset_pkg;
 
   // Voted registers, enrolled by their checkers
+  // Two request slots let two registers flip at the same clock edge.
+  localparam int Slots = 2;
   string voted_path[$];
   int voted_width[$];
-  int pending_register = -1;
-  int pending_copy = 0;
-  int pending_bit = 0;
+  int pending_register[Slots] = '{-1, -1};
+  int pending_copy[Slots] = '{0, 0};
+  int pending_bit[Slots] = '{0, 0};
   int differences_seen = 0;
 
   // RAMs, enrolled by their hooks
@@ -32,6 +34,11 @@ package msf_upset_pkg;
   int flipped_used = 0;
   string flipped_port;
 
+  // Close marker whose parity is to be flipped while it waits behind the head
+  int marker_queue = -1;
+  int marker_seq = 0;
+  int marker_flips = 0;
+
   // Entries seen leaving each port, and parity drops seen at the merge
   int pop_cycle[$];
   int pop_port[$];
@@ -43,11 +50,16 @@ package msf_upset_pkg;
 
   // Voter lanes, enrolled by their hooks
   string lane_path[$];
-  int pending_lane = -1;
-  int pending_lane_field = 0;
-  int pending_lane_bit = 0;
-  int lane_stage = 0;
-  logic lane_stage_valid = 0;
+  int pending_lane[Slots] = '{-1, -1};
+  int pending_lane_field[Slots] = '{0, 0};
+  int pending_lane_bit[Slots] = '{0, 0};
+  int lane_stage[Slots] = '{0, 0};
+  logic lane_stage_valid[Slots] = '{0, 0};
+
+  // Closes issued by the merge
+  int close_cycle[$];
+  int close_seq[$];
+  bit close_forced[$];
 
   function automatic int enroll(string path, int width);
     voted_path.push_back(path);
@@ -155,6 +167,26 @@ module msf_queue_upset_hook #(
       end
       msf_upset_pkg::pending_queue = -1;
     end
+
+    // Flip the parity of a waiting close marker of the requested crossing
+    if (msf_upset_pkg::marker_queue == index) begin
+      level = int'(msf_port_queue.u_level.q);
+      for (int offset = level - 1; offset >= 1; offset--) begin
+        slot = (int'(msf_port_queue.u_rd_ptr.q) + offset) % `MSF_FIFO_DEPTH;
+        if (msf_port_queue.mem[slot][FIELD_LSB+9] && msf_port_queue.mem[slot][FIELD_LSB+1+:8] ==
+            8'(msf_upset_pkg::marker_seq) && msf_port_queue.mem[slot][FIELD_LSB+10] ==
+            ^msf_port_queue.mem[slot][FIELD_LSB+9:FIELD_LSB]) begin
+          msf_upset_pkg::flipped_word = 256'(msf_port_queue.mem[slot]);
+          msf_port_queue.mem[slot][FIELD_LSB+10] = ~msf_port_queue.mem[slot][FIELD_LSB+10];
+          msf_upset_pkg::flipped_slot = slot;
+          msf_upset_pkg::flipped_level = level;
+          msf_upset_pkg::flipped_port = port_path;
+          msf_upset_pkg::marker_queue = -1;
+          msf_upset_pkg::marker_flips++;
+          break;
+        end
+      end
+    end
   end
 
 endmodule
@@ -247,6 +279,40 @@ bind msf_merge msf_parity_drop_monitor #(
     .parity_drop_count(parity_drop_count)
 );
 
+// Closes issued by the merge, normal and forced
+module msf_close_monitor (
+    input       clk,
+    input       rst,
+    input       m_close_valid,
+    input [7:0] m_close_seq,
+    input       forced_close_valid
+);
+
+  int cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (m_close_valid) begin
+        msf_upset_pkg::close_cycle.push_back(cycle);
+        msf_upset_pkg::close_seq.push_back(int'(m_close_seq));
+        msf_upset_pkg::close_forced.push_back(forced_close_valid);
+      end
+    end
+  end
+
+endmodule
+
+bind msf_merge msf_close_monitor u_close_monitor (
+    .clk(clk),
+    .rst(rst),
+    .m_close_valid(m_close_valid),
+    .m_close_seq(m_close_seq),
+    .forced_close_valid(forced_close_valid)
+);
+
 // Flip hook for the parity-checked stage fields of a voter lane
 // Field f of the list below takes one bit of one register, and the hook reports the stage's
 // valid bit before the flip, so the injector names a crossing only for a live operation.
@@ -263,11 +329,12 @@ module msf_lane_upset_hook (
   initial index = msf_upset_pkg::enroll_lane($sformatf("%m"));
 
   always @(negedge clk) begin
-    if (msf_upset_pkg::pending_lane == index) begin
-      field = msf_upset_pkg::pending_lane_field % NumFields;
-      bit_index = msf_upset_pkg::pending_lane_bit;
-      msf_upset_pkg::lane_stage = field < 6 ? 0 : field < 14 ? 1 : 2;
-      msf_upset_pkg::lane_stage_valid = field < 6 ? msf_voter_lane.read_valid_reg :
+    for (int request = 0; request < msf_upset_pkg::Slots; request++) begin
+      if (msf_upset_pkg::pending_lane[request] != index) continue;
+      field = msf_upset_pkg::pending_lane_field[request] % NumFields;
+      bit_index = msf_upset_pkg::pending_lane_bit[request];
+      msf_upset_pkg::lane_stage[request] = field < 6 ? 0 : field < 14 ? 1 : 2;
+      msf_upset_pkg::lane_stage_valid[request] = field < 6 ? msf_voter_lane.read_valid_reg :
           field < 14 ? msf_voter_lane.modify_valid_reg : msf_voter_lane.write_valid_reg;
 
       // Flip the chosen register bit
@@ -296,7 +363,7 @@ module msf_lane_upset_hook (
         17: msf_voter_lane.write_addr_reg ^= 1'b1 << (bit_index % $bits(msf_voter_lane.write_addr_reg));
         default: msf_voter_lane.write_bank_reg ^= 1'b1 << (bit_index % $bits(msf_voter_lane.write_bank_reg));
       endcase
-      msf_upset_pkg::pending_lane = -1;
+      msf_upset_pkg::pending_lane[request] = -1;
     end
   end
 
@@ -332,6 +399,14 @@ module msf_upset #(
   localparam int TagLsb = NUM_LAYERS + 3;
   localparam int SpacingCycles = 3;
   localparam bit Large = NUM_LAYERS == 8;
+  localparam int ParityBit = CentW + 11;
+  localparam int MarkerBit = CentW + 10;
+  localparam int SeqLsb = CentW + 2;
+  localparam int PairEvery = 50;
+  localparam int CheckCycles = 8;
+  localparam int VoteDeadline = 90;
+  localparam int CloseSlack = 3;
+  localparam int NumLaneFields = 19;
 
   // Counter indices
   localparam int CntQueueDrops = 2;
@@ -385,6 +460,23 @@ module msf_upset #(
   int counters_before[NumCounters];
   int differences_before = 0;
 
+  // Upsets that land in pairs in one cycle
+  int pairs_injected = 0;
+  int pair_flips = 0;
+  int pairs_short[NumCounters];
+  int head_pairs = 0;
+  int head_pairs_missed = 0;
+  int head_pair_cycle[$];
+  int stage_pairs = 0;
+  logic head_value_0;
+  logic head_value_1;
+
+  // Close markers dropped for bad parity
+  int marker_xing[$];
+  int marker_port[$];
+  int marker_left[$];
+  int markers_missed = 0;
+
   // Voted registers in injection order and the upsets each has taken
   voted_entry_t spec_voted[$];
   int voted_order[$];
@@ -402,6 +494,46 @@ module msf_upset #(
 
   function automatic int counter(int index);
     return int'(tb_top.dut.counters[16*index+:16]);
+  endfunction
+
+  // Port number N of a path through g_port[N], or -1
+  function automatic int port_number(string path);
+    string part = "g_port[";
+    int value = -1;
+    for (int i = 0; i + part.len() <= path.len(); i++) begin
+      if (path.substr(i, i + part.len() - 1) != part) continue;
+      value = 0;
+      for (int j = i + part.len(); j < path.len() && path[j] >= "0" && path[j] <= "9"; j++) begin
+        value = 10 * value + int'(path[j] - "0");
+      end
+      break;
+    end
+    return value;
+  endfunction
+
+  // Entry monitor and queue hook of port N
+  function automatic int monitor_of(int number);
+    foreach (msf_upset_pkg::port_path[i]) if (port_number(msf_upset_pkg::port_path[i]) == number) return i;
+    return -1;
+  endfunction
+
+  function automatic int queue_of(int number);
+    foreach (msf_upset_pkg::queue_path[i]) if (port_number(msf_upset_pkg::queue_path[i]) == number) return i;
+    return -1;
+  endfunction
+
+  function automatic int stage_of(int field);
+    return field < 6 ? 0 : field < 14 ? 1 : 2;
+  endfunction
+
+  // Start counting upsets of one test
+  function automatic void begin_mode(string name);
+    active = 1;
+    mode = name;
+    foreach (votes_expected[i]) votes_expected[i] = 0;
+    foreach (pairs_short[i]) pairs_short[i] = 0;
+    foreach (counters_before[i]) counters_before[i] = counter(i);
+    differences_before = msf_upset_pkg::differences_seen;
   endfunction
 
   function automatic bit contains(string text, string part);
@@ -704,19 +836,94 @@ module msf_upset #(
   // Flip one bit of one copy of the next voted register in the plan
   // Each register takes copy a, b and c in turn on its successive passes.
   task automatic upset_voted();
-    int index = voted_order[voted_injected%voted_order.size()];
+    int index = voted_order[(voted_injected-pair_flips)%voted_order.size()];
     int unit = register_unit(msf_upset_pkg::voted_path[index]);
+    int copy = voted_hits[index] % 3;
+    int cycle;
     if (unit < 0) return;
-    msf_upset_pkg::pending_copy = voted_hits[index] % 3;
-    msf_upset_pkg::pending_bit = $urandom % msf_upset_pkg::voted_width[index];
-    msf_upset_pkg::pending_register = index;
-    wait_taken(msf_upset_pkg::pending_register, msf_upset_pkg::voted_path[index]);
+    @(posedge clk);
+    #1;
+    cycle = int'(cycle_count);
+    msf_upset_pkg::pending_copy[0] = copy;
+    msf_upset_pkg::pending_bit[0] = $urandom % msf_upset_pkg::voted_width[index];
+    msf_upset_pkg::pending_register[0] = index;
+    wait_slots(msf_upset_pkg::voted_path[index]);
     voted_hits[index]++;
-    copy_hits[index] |= 1 << msf_upset_pkg::pending_copy;
+    copy_hits[index] |= 1 << copy;
     voted_injected++;
     votes_expected[unit]++;
-    $fdisplay(log_fd, "Y %0d", CntVoteMismatches);
-    $fdisplay(log_fd, "Y %0d", unit);
+    $fdisplay(log_fd, "V %0d %0d %0d", cycle, unit, index);
+  endtask
+
+  // Wait for the register hooks to take both request slots
+  task automatic wait_slots(string what);
+    for (int cycle = 0; cycle < 4; cycle++) begin
+      if (msf_upset_pkg::pending_register[0] == -1 && msf_upset_pkg::pending_register[1] == -1) break;
+      @(posedge clk);
+    end
+    foreach (msf_upset_pkg::pending_register[slot]) begin
+      if (msf_upset_pkg::pending_register[slot] != -1) begin
+        msf_upset_pkg::pending_register[slot] = -1;
+        problem($sformatf("%s not taken by its hook", what));
+      end
+    end
+  endtask
+
+  // Flip two voted registers of one unit counter in the same cycle
+  // The unit counter and VOTE_MISMATCHES must each grow by two.
+  task automatic upset_voted_pair(int unit);
+    string copy_names[3] = '{"a", "b", "c"};
+    int members[$];
+    int picked[2];
+    int copy[2];
+    int bit_index[2];
+    int cycle;
+    int unit_before;
+    int total_before;
+    int unit_grown;
+    int total_grown;
+    foreach (msf_upset_pkg::voted_path[i]) begin
+      if (register_unit(msf_upset_pkg::voted_path[i]) == unit) members.push_back(i);
+    end
+    if (members.size() < 2) begin
+      problem($sformatf("fewer than two voted registers count in counter %0d", unit));
+      return;
+    end
+    picked[0] = members[$urandom%members.size()];
+    do picked[1] = members[$urandom%members.size()]; while (picked[1] == picked[0]);
+
+    // Flip both at the next falling edge
+    @(posedge clk);
+    #1;
+    cycle = int'(cycle_count);
+    unit_before = counter(unit);
+    total_before = counter(CntVoteMismatches);
+    foreach (picked[slot]) begin
+      copy[slot] = $urandom % 3;
+      bit_index[slot] = $urandom % msf_upset_pkg::voted_width[picked[slot]];
+      msf_upset_pkg::pending_copy[slot] = copy[slot];
+      msf_upset_pkg::pending_bit[slot] = bit_index[slot];
+      msf_upset_pkg::pending_register[slot] = picked[slot];
+    end
+    wait_slots("voted pair");
+    foreach (picked[slot]) $fdisplay(log_fd, "V %0d %0d %0d", cycle, unit, picked[slot]);
+    voted_injected += 2;
+    pair_flips += 2;
+    votes_expected[unit] += 2;
+    pairs_injected++;
+
+    // Compare the growth of both counters once the corrections are counted
+    repeat (CheckCycles) @(negedge clk);
+    unit_grown = counter(unit) - unit_before;
+    total_grown = counter(CntVoteMismatches) - total_before;
+    if (unit_grown != 2 || total_grown != 2) begin
+      pairs_short[unit]++;
+      problem($sformatf(
+              "pair in cycle %0d, %s copy %s bit %0d and %s copy %s bit %0d: counter %0d grew by %0d and VOTE_MISMATCHES by %0d, expected 2 and 2",
+              cycle, register_path(msf_upset_pkg::voted_path[picked[0]]), copy_names[copy[0]],
+              bit_index[0], register_path(msf_upset_pkg::voted_path[picked[1]]),
+              copy_names[copy[1]], bit_index[1], unit, unit_grown, total_grown));
+    end
   endtask
 
   // Read a table word as stored
@@ -893,34 +1100,303 @@ module msf_upset #(
   endtask
 
   // Flip one checked field of one voter lane stage, taking the fields in turn
-  task automatic upset_stage();
+  // A pair flips a second field in the same cycle, in another lane or in another stage of the
+  // same lane, because two flips under one stage parity would cancel.
+  task automatic upset_stages(bit pair);
     string stage_names[3] = '{"read", "modify", "write"};
-    int lane;
-    int seq_number;
+    int stage_first[3] = '{0, 6, 14};
+    int stage_size[3] = '{6, 8, 5};
+    int requests = pair ? 2 : 1;
+    int lane[2];
+    int field[2];
+    int next_stage;
     int owner;
+    int cycle;
+    logic [31:0] seq_pipe;
     if (msf_upset_pkg::lane_path.size() != NUM_SLOPES) begin
       problem($sformatf("%0d voter lanes found, %0d expected", msf_upset_pkg::lane_path.size(),
                         NUM_SLOPES));
       return;
     end
-    lane = $urandom % msf_upset_pkg::lane_path.size();
-    msf_upset_pkg::pending_lane_field = stages_injected;
-    msf_upset_pkg::pending_lane_bit = $urandom % 64;
-    msf_upset_pkg::pending_lane = lane;
-    wait_taken(msf_upset_pkg::pending_lane, "lane stage upset");
-    stages_injected++;
-    $fdisplay(log_fd, "Y %0d", CntPipeParity);
-
-    // Name the crossing of a live operation in the stage hit
-    seq_number = int'(tb_top.dut.u_voter.u_seq_pipe.q[31-8*msf_upset_pkg::lane_stage-:8]);
-    owner = crossing_of(seq_number);
-    if (msf_upset_pkg::lane_stage_valid === 1'b1) begin
-      $fdisplay(log_fd, "E %0d", owner);
-      stages_live++;
+    lane[0] = $urandom % NUM_SLOPES;
+    field[0] = stages_injected % NumLaneFields;
+    lane[1] = lane[0];
+    field[1] = field[0];
+    if (pair && stage_pairs % 2 == 0) begin
+      lane[1] = (lane[0] + 1 + $urandom % (NUM_SLOPES - 1)) % NUM_SLOPES;
+      field[1] = (stages_injected + 1) % NumLaneFields;
+    end else if (pair) begin
+      next_stage = (stage_of(field[0]) + 1) % 3;
+      field[1] = stage_first[next_stage] + $urandom % stage_size[next_stage];
     end
-    $display("upset: cycle %0d lane %0d, field %0d of the %s stage, %s", int'(cycle_count), lane,
-             msf_upset_pkg::pending_lane_field % 19, stage_names[msf_upset_pkg::lane_stage],
-             msf_upset_pkg::lane_stage_valid ? $sformatf("crossing %0d", owner) : "idle");
+
+    // Flip at the next falling edge and keep the crossings the stages hold then
+    @(posedge clk);
+    #1;
+    cycle = int'(cycle_count);
+    seq_pipe = tb_top.dut.u_voter.u_seq_pipe.q;
+    for (int request = 0; request < requests; request++) begin
+      msf_upset_pkg::pending_lane_field[request] = field[request];
+      msf_upset_pkg::pending_lane_bit[request] = $urandom % 64;
+      msf_upset_pkg::pending_lane[request] = lane[request];
+    end
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      if (msf_upset_pkg::pending_lane[0] == -1 && msf_upset_pkg::pending_lane[1] == -1) break;
+      @(posedge clk);
+    end
+
+    // Name the crossing of a live operation in each stage hit
+    for (int request = 0; request < requests; request++) begin
+      if (msf_upset_pkg::pending_lane[request] != -1) begin
+        msf_upset_pkg::pending_lane[request] = -1;
+        problem("lane stage upset not taken by its hook");
+        continue;
+      end
+      stages_injected++;
+      $fdisplay(log_fd, "Y %0d", CntPipeParity);
+      owner = crossing_of(int'(seq_pipe[31-8*msf_upset_pkg::lane_stage[request]-:8]));
+      if (msf_upset_pkg::lane_stage_valid[request] === 1'b1) begin
+        $fdisplay(log_fd, "E %0d", owner);
+        stages_live++;
+      end
+      $display("upset: cycle %0d lane %0d, field %0d of the %s stage, %s%s", cycle, lane[request],
+               field[request], stage_names[msf_upset_pkg::lane_stage[request]],
+               msf_upset_pkg::lane_stage_valid[request] ? $sformatf("crossing %0d", owner) : "idle",
+               pair ? ", one of a pair" : "");
+    end
+    if (pair) stage_pairs++;
+  endtask
+
+  // Flip the parity of the head entries of ports 0 and 1 in the same cycle
+  // The head register has no backdoor name, so the flip goes onto the port's head_entry output.
+  // A force released at once deposits the flip when that output is the register itself. When
+  // the output is a wire behind it, the force is held until the next falling edge, past the
+  // clock edge at which the merge must pop both heads.
+  task automatic upset_heads(int tries);
+    int monitor[2];
+    logic [63:0] original[2];
+    int cycle;
+    int owner;
+    bit marker;
+    bit held;
+    monitor[0] = monitor_of(0);
+    monitor[1] = monitor_of(1);
+    if (monitor[0] < 0 || monitor[1] < 0) begin
+      problem("entry monitors of ports 0 and 1 not found");
+      return;
+    end
+    for (int attempt = 0; attempt < tries; attempt++) begin
+      @(negedge clk);
+      if (tb_top.dut.g_port[0].u_intake_port.head_valid !== 1'b1 ||
+          tb_top.dut.g_port[1].u_intake_port.head_valid !== 1'b1)
+        continue;
+      cycle = int'(cycle_count);
+      original[0] = 64'(tb_top.dut.g_port[0].u_intake_port.head_entry);
+      original[1] = 64'(tb_top.dut.g_port[1].u_intake_port.head_entry);
+
+      // Leave a head that an earlier upset has flipped, because a second flip would restore its
+      // parity over a wrong field
+      if (original[0][ParityBit] != ^original[0][MarkerBit:CentW+1] ||
+          original[1][ParityBit] != ^original[1][MarkerBit:CentW+1])
+        continue;
+      head_value_0 = ~original[0][ParityBit];
+      head_value_1 = ~original[1][ParityBit];
+
+      // Flip both heads
+      force tb_top.dut.g_port[0].u_intake_port.head_entry[ParityBit] = head_value_0;
+      force tb_top.dut.g_port[1].u_intake_port.head_entry[ParityBit] = head_value_1;
+      #1;
+      release tb_top.dut.g_port[0].u_intake_port.head_entry[ParityBit];
+      release tb_top.dut.g_port[1].u_intake_port.head_entry[ParityBit];
+      #1;
+      held = tb_top.dut.g_port[0].u_intake_port.head_entry[ParityBit] !== head_value_0 ||
+          tb_top.dut.g_port[1].u_intake_port.head_entry[ParityBit] !== head_value_1;
+      if (held) begin
+        force tb_top.dut.g_port[0].u_intake_port.head_entry[ParityBit] = head_value_0;
+        force tb_top.dut.g_port[1].u_intake_port.head_entry[ParityBit] = head_value_1;
+        @(negedge clk);
+        release tb_top.dut.g_port[0].u_intake_port.head_entry[ParityBit];
+        release tb_top.dut.g_port[1].u_intake_port.head_entry[ParityBit];
+      end
+
+      // Follow both entries to the merge like the queued ones
+      foreach (monitor[port]) begin
+        marker = original[port][MarkerBit];
+        owner = crossing_of(int'(original[port][SeqLsb+:8]));
+        $fdisplay(log_fd, "E %0d", owner);
+        entry_cycle.push_back(cycle);
+        entry_port.push_back(msf_upset_pkg::port_path[monitor[port]]);
+        entry_flip.push_back(64'(1) << ParityBit);
+        entry_value.push_back(original[port] ^ entry_flip[$]);
+        entry_note.push_back($sformatf("cycle %0d head of port %0d, %s of crossing %0d, parity bit%s",
+                                       cycle, port, marker ? "marker" : "cluster", owner,
+                                       held ? ", forced for one cycle" : ""));
+        entries_injected++;
+        entry_kinds[marker]++;
+      end
+      head_pairs++;
+      head_pair_cycle.push_back(cycle);
+      $display("upset: cycle %0d heads of ports 0 and 1 flipped, %s and %s", cycle,
+               original[0][MarkerBit] ? "marker" : "cluster", original[1][MarkerBit] ? "marker" : "cluster");
+      return;
+    end
+    head_pairs_missed++;
+  endtask
+
+  // Drop the close marker of a crossing on port N by flipping its parity while it waits behind
+  // the head, then follow it to the merge
+  task automatic drop_marker(int xing, int number, output bit dropped);
+    int queue = queue_of(number);
+    int monitor = monitor_of(number);
+    int flips_before = msf_upset_pkg::marker_flips;
+    int first_pop;
+    int found = -1;
+    int cycle;
+    logic [63:0] original;
+    logic [63:0] flip = 64'(1) << ParityBit;
+    dropped = 0;
+    if (queue < 0 || monitor < 0) begin
+      problem($sformatf("queue or entry monitor of port %0d not found", number));
+      return;
+    end
+
+    // Wait for the marker behind the head
+    while (int'(cycle_count) < XingCycles * xing + 55) @(negedge clk);
+    first_pop = msf_upset_pkg::pop_cycle.size();
+    msf_upset_pkg::marker_seq = xing % 256;
+    msf_upset_pkg::marker_queue = queue;
+    while (msf_upset_pkg::marker_queue != -1 && int'(cycle_count) < XingCycles * xing + 85) begin
+      @(negedge clk);
+    end
+    msf_upset_pkg::marker_queue = -1;
+    if (msf_upset_pkg::marker_flips == flips_before) begin
+      markers_missed++;
+      $display("upset: marker of crossing %0d on port %0d never waited behind the head", xing, number);
+      return;
+    end
+
+    // Find it leaving the port
+    cycle = int'(cycle_count) - 1;
+    original = 64'(msf_upset_pkg::flipped_word);
+    entry_cycle.push_back(cycle);
+    entry_port.push_back(msf_upset_pkg::port_path[monitor]);
+    entry_flip.push_back(flip);
+    entry_value.push_back(original ^ flip);
+    entry_note.push_back($sformatf("cycle %0d port %0d slot %0d, level %0d, marker of crossing %0d, parity bit",
+                                   cycle, number, msf_upset_pkg::flipped_slot,
+                                   msf_upset_pkg::flipped_level, xing));
+    entries_injected++;
+    entry_kinds[1]++;
+    for (int attempt = 0; attempt < 60 && found < 0; attempt++) begin
+      @(negedge clk);
+      for (int pop = first_pop; pop < msf_upset_pkg::pop_cycle.size(); pop++) begin
+        if (msf_upset_pkg::pop_port[pop] == monitor &&
+            (msf_upset_pkg::pop_entry[pop] == (original ^ flip) || msf_upset_pkg::pop_entry[pop] == original)) begin
+          found = pop;
+          break;
+        end
+      end
+    end
+    dropped = found >= 0 && msf_upset_pkg::pop_entry[found] == (original ^ flip);
+    if (dropped) begin
+      marker_xing.push_back(xing);
+      marker_port.push_back(monitor);
+      marker_left.push_back(msf_upset_pkg::pop_cycle[found]);
+    end
+    $display("upset: marker of crossing %0d on port %0d flipped in slot %0d, %s", xing, number,
+             msf_upset_pkg::flipped_slot, dropped ? $sformatf("left with bad parity in cycle %0d",
+             msf_upset_pkg::pop_cycle[found]) : found >= 0 ? "left unflipped" : "not seen leaving");
+  endtask
+
+  // Check the close of every crossing whose marker was dropped
+  // It closes when the next marker of its port reaches the merge, or at its vote deadline, and
+  // the close of the next crossing is not forced.
+  task automatic check_markers();
+    int expected_forced = 0;
+    int unsure = 0;
+    int pairs_apart = 0;
+    int next_left;
+    int ready;
+    int closed;
+    bit forced;
+    int deadline;
+    int seen;
+    foreach (marker_xing[i]) begin
+      deadline = XingCycles * marker_xing[i] + VoteDeadline;
+
+      // Cycle the next marker of the port left it, and the last marker of the crossing elsewhere
+      next_left = -1;
+      ready = -1;
+      foreach (msf_upset_pkg::pop_cycle[pop]) begin
+        if (!msf_upset_pkg::pop_entry[pop][MarkerBit] || msf_upset_pkg::pop_bad[pop]) continue;
+        if (msf_upset_pkg::pop_port[pop] == marker_port[i] && next_left < 0 &&
+            msf_upset_pkg::pop_cycle[pop] > marker_left[i] &&
+            int'(msf_upset_pkg::pop_entry[pop][SeqLsb+:8]) == (marker_xing[i] + 1) % 256)
+          next_left = msf_upset_pkg::pop_cycle[pop];
+        if (msf_upset_pkg::pop_port[pop] != marker_port[i] &&
+            msf_upset_pkg::pop_cycle[pop] >= XingCycles * marker_xing[i] &&
+            msf_upset_pkg::pop_cycle[pop] <= deadline &&
+            int'(msf_upset_pkg::pop_entry[pop][SeqLsb+:8]) == marker_xing[i] % 256 &&
+            msf_upset_pkg::pop_cycle[pop] > ready)
+          ready = msf_upset_pkg::pop_cycle[pop];
+      end
+      if (next_left > ready) ready = next_left;
+
+      // Close of the crossing
+      closed = -1;
+      forced = 0;
+      foreach (msf_upset_pkg::close_cycle[close]) begin
+        if (msf_upset_pkg::close_seq[close] == marker_xing[i] % 256 &&
+            msf_upset_pkg::close_cycle[close] >= XingCycles * marker_xing[i]) begin
+          closed = msf_upset_pkg::close_cycle[close];
+          forced = msf_upset_pkg::close_forced[close];
+          break;
+        end
+      end
+      $display("upset: crossing %0d lost its marker on port %0d in cycle %0d, the next marker left in cycle %0d, the crossing closed in cycle %0d%s, deadline %0d",
+               marker_xing[i], port_number(msf_upset_pkg::port_path[marker_port[i]]), marker_left[i],
+               next_left, closed, forced ? " (forced)" : "", deadline);
+
+      // Judge the close against the next marker and the deadline
+      if (next_left < 0) begin
+        problem($sformatf("the marker after the dropped one of crossing %0d never left its port",
+                          marker_xing[i]));
+      end else if (ready + CloseSlack <= deadline) begin
+        if (closed < 0 || closed > ready + CloseSlack || forced) begin
+          problem($sformatf(
+                  "crossing %0d closed in cycle %0d%s, expected a normal close by cycle %0d, %0d cycles after the next marker of its port left in cycle %0d",
+                  marker_xing[i], closed, forced ? " by force" : "", ready + CloseSlack, CloseSlack,
+                  next_left));
+        end
+      end else begin
+        // The deadline may come first, and the frame check then allows this crossing
+        $fdisplay(log_fd, "E %0d", marker_xing[i]);
+        if (ready > deadline) expected_forced++;
+        else unsure++;
+        if (closed < 0 || closed > deadline + 1) begin
+          problem($sformatf("crossing %0d closed in cycle %0d, after its deadline %0d", marker_xing[i],
+                            closed, deadline));
+        end
+      end
+
+      // Look for two markers of one port four crossings apart
+      foreach (marker_xing[j]) begin
+        if (marker_port[j] == marker_port[i] && marker_xing[j] == marker_xing[i] + 4) pairs_apart++;
+      end
+    end
+
+    // Counters
+    seen = counter(CntForcedCloses) - counters_before[CntForcedCloses];
+    $display("upset: %0d markers dropped, %0d not caught behind the head, %0d pairs four crossings apart on one port",
+             marker_xing.size(), markers_missed, pairs_apart);
+    $display("upset: FORCED_CLOSES %0d, expected %0d to %0d, QUEUE_DROPS %0d", seen, expected_forced,
+             expected_forced + unsure, counter(CntQueueDrops) - counters_before[CntQueueDrops]);
+    if (seen < expected_forced || seen > expected_forced + unsure) begin
+      problem("FORCED_CLOSES differs from the closes the dropped markers allow");
+    end
+    if (counter(CntQueueDrops) != counters_before[CntQueueDrops]) problem("a dropped marker dropped clusters");
+    if (marker_xing.size() == 0) problem("no marker was dropped");
+    if (pairs_apart == 0) problem("no two markers of one port four crossings apart were dropped");
   endtask
 
   // Inject upsets of one kind, spread evenly over a range of cycles
@@ -931,16 +1407,12 @@ module msf_upset #(
     bit tables;
     bit table_done;
 
-    active = 1;
-    mode = name;
     planned = count;
-    foreach (votes_expected[i]) votes_expected[i] = 0;
     foreach (table_hits[which, bank]) table_hits[which][bank] = 0;
     step = (last_cycle - first_cycle) / (count + 1);
     if (step < SpacingCycles) step = SpacingCycles;
     while (int'(cycle_count) < first_cycle) @(negedge clk);
-    foreach (counters_before[i]) counters_before[i] = counter(i);
-    differences_before = msf_upset_pkg::differences_seen;
+    begin_mode(name);
 
     coef_ram = find_ram(".u_config.u_coef.u_coef_ram.");
     $display("upset: %s, %0d upsets every %0d cycles, %0d voted registers, %0d RAMs", name, count,
@@ -960,6 +1432,11 @@ module msf_upset #(
         "upsets": begin
           table_done = 0;
 
+          // Flip two registers of one unit counter in one cycle, taking the counters in turn
+          if (upset % PairEvery == PairEvery / 2 && msf_upset_pkg::voted_path.size() > 0) begin
+            upset_voted_pair(CntVotesFirst + pairs_injected % (CntVotesLast - CntVotesFirst + 1));
+          end
+
           // Take the tables and banks in turn on every second upset
           if (tables && upset % 2 == 1) begin
             retire_scrubbed();
@@ -975,7 +1452,11 @@ module msf_upset #(
         "accumulator_upsets": upset_cell();
         "dr5_upsets": begin
           if (upset % 2 == 0) upset_entry(step - SpacingCycles);
-          else upset_stage();
+          else upset_stages(0);
+
+          // Add two port heads or two lane stage fields in one cycle
+          if (upset % 10 == 4) upset_heads(step - SpacingCycles);
+          if (upset % 10 == 9) upset_stages(1);
         end
         default: problem($sformatf("no injection for %s", name));
       endcase
@@ -1101,6 +1582,29 @@ module msf_upset #(
     if (unmatched[0] + unmatched[1] > 0) problem("entries with bad parity left a port without a parity drop");
   endtask
 
+  // Each pair of heads flipped together must give two parity drops in one cycle
+  task automatic check_head_pairs();
+    int drops;
+    int together = 0;
+    bit found;
+    foreach (head_pair_cycle[pair]) begin
+      found = 0;
+      for (int cycle = head_pair_cycle[pair]; cycle <= head_pair_cycle[pair] + CloseSlack; cycle++) begin
+        drops = 0;
+        foreach (msf_upset_pkg::parity_drop_cycle[drop]) begin
+          if (msf_upset_pkg::parity_drop_cycle[drop] == cycle) drops++;
+        end
+        if (drops >= 2) found = 1;
+      end
+      if (found) together++;
+      else problem($sformatf("heads of ports 0 and 1 flipped in cycle %0d gave no two parity drops in one cycle",
+                             head_pair_cycle[pair]));
+    end
+    $display("upset: %0d pairs of port heads flipped in one cycle, %0d counted together, %0d found no two heads",
+             head_pairs, together, head_pairs_missed);
+    if (head_pairs == 0) problem("no two port heads were flipped in one cycle");
+  endtask
+
   // Compare the counters with the upsets injected
   task automatic check();
     int deadline = int'(cycle_count) + 100000;
@@ -1129,10 +1633,17 @@ module msf_upset #(
              voted_injected, table_injected, table_skipped, cells_injected);
     if (mode == "upsets") begin
       check_spread();
-      if (voted_injected + table_injected != planned) begin
-        problem($sformatf("%0d upsets injected, %0d planned", voted_injected + table_injected,
-                          planned));
+      if (voted_injected - pair_flips + table_injected != planned) begin
+        problem($sformatf("%0d single upsets injected, %0d planned",
+                          voted_injected - pair_flips + table_injected, planned));
       end
+      $display("upset: %0d pairs of voted registers flipped in one cycle", pairs_injected);
+      for (int index = CntVotesFirst; index <= CntVotesLast; index++) begin
+        if (pairs_short[index] > 0) begin
+          $display("upset: counter %0d counted %0d pairs short", index, pairs_short[index]);
+        end
+      end
+      if (pairs_injected < CntVotesLast - CntVotesFirst + 1) problem("a unit counter took no pair");
       seen = counter(CntVoteMismatches) - counters_before[CntVoteMismatches];
       $display("upset: VOTE_MISMATCHES %0d, expected %0d", seen, voted_injected);
       if (seen != voted_injected) problem("VOTE_MISMATCHES differs from the upsets injected");
@@ -1167,6 +1678,13 @@ module msf_upset #(
                stages_injected, stages_live, seen);
       if (seen != stages_injected) problem("PIPE_PARITY_DROPS differs from the stage fields hit");
       if (entries_injected == 0) problem("no queue entry was hit");
+      $display("upset: %0d lane stage pairs in one cycle", stage_pairs);
+      check_head_pairs();
+    end else if (mode == "marker_upsets") begin
+      seen = counter(CntQueueParity) - counters_before[CntQueueParity];
+      check_entries(reached);
+      if (seen != reached) problem("QUEUE_PARITY_DROPS differs from the flipped markers that reached the merge");
+      check_markers();
     end else if (mode == "accumulator_upsets") begin
       $display("upset: %0d cells owned by an open crossing, CELL_PARITY_ERRORS %0d", cells_owned,
                counter(CntCellParity));

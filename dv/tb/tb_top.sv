@@ -664,6 +664,60 @@ module tb_top #(
     end
   endtask
 
+  // Queue a cluster on each layer of a port late in the window of a crossing, so that its close
+  // marker is written behind them and waits in the queue
+  function automatic void hold_marker(int xing, int port);
+    int strip;
+    for (int layer = 2 * port; layer < 2 * port + 2; layer++) begin
+      strip = random_range(0, NUM_STRIPS - 1);
+      send_cluster(xing, layer, strip, strip, XingCycles * xing + WindowCycles - release_margin - 6);
+    end
+  endfunction
+
+  // Drop the close marker of a crossing, moving on a few crossings when it is not caught
+  task automatic drop_marker_near(inout int xing, input int port, input int step, output bit dropped);
+    dropped = 0;
+    for (int attempt = 0; attempt < 10 && !dropped; attempt++) begin
+      if (attempt > 0) xing = (xing + step > current_xing() + 1) ? xing + step : current_xing() + 1;
+      wait_cycle(XingCycles * xing + 20);
+      hold_marker(xing, port);
+      u_upset.drop_marker(xing, port, dropped);
+    end
+  endtask
+
+  // Drop one close marker alone, then two of one port four crossings apart
+  task automatic drop_markers();
+    int xing = FirstTrafficXing + 40;
+    int port = random_range(0, NUM_PORTS - 1);
+    bit dropped;
+    u_upset.begin_mode("marker_upsets");
+    drop_marker_near(xing, port, 3, dropped);
+    if (!dropped) tb_error("no single close marker was dropped");
+
+    xing += 40;
+    port = random_range(0, NUM_PORTS - 1);
+    for (int attempt = 0; attempt < 10; attempt++) begin
+      drop_marker_near(xing, port, 12, dropped);
+      if (!dropped) break;
+      xing += 4;
+      if (XingCycles * xing + WindowCycles - release_margin - 6 > int'(cycle_count)) begin
+        wait_cycle(XingCycles * xing + 20);
+        hold_marker(xing, port);
+        u_upset.drop_marker(xing, port, dropped);
+        if (dropped) break;
+      end
+      xing += 12;
+    end
+  endtask
+
+  // Test: close markers dropped for bad parity during random traffic
+  task automatic test_marker_upsets();
+    fork
+      test_random();
+      drop_markers();
+    join
+  endtask
+
   // Test: back-to-back hits on one cell
   task automatic test_same_cell();
     int slope_bin;
@@ -2099,6 +2153,7 @@ module tb_top #(
       "watchdog_stall": crossings = 300;
       "resync": crossings = 600;
       "upsets", "accumulator_upsets", "dr5_upsets": crossings = 2500;
+      "marker_upsets": crossings = 300;
       default: crossings = 800;
     endcase
     void'($value$plusargs("crossings=%d", crossings));
@@ -2174,6 +2229,7 @@ module tb_top #(
       "watchdog_stall": fork test_watchdog_stall(); join
       "calibration": fork test_calibration(); join
       "epoch_resync": fork test_epoch_resync(); join
+      "marker_upsets": fork test_marker_upsets(); join
       "upsets", "accumulator_upsets", "dr5_upsets": begin
         fork
           test_random();

@@ -31,6 +31,7 @@ TOP_TESTS := \
   large:upsets:1 small:upsets:1 \
   large:accumulator_upsets:1 small:accumulator_upsets:1 \
   large:dr5_upsets:1 small:dr5_upsets:1 \
+  large:marker_upsets:1 small:marker_upsets:1 \
   large:regs:1 small:regs:1 \
   large:reset_alone:1 small:reset_alone:1 \
   large:reset_ports:1 small:reset_ports:1 \
