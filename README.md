@@ -122,10 +122,6 @@ or a weakness found so far. Tests that fail are listed in
 reports them without failing. Nothing here fails CI.
 
 - Top-level runs that fail today (`make test-known`):
-  - `dr5_upsets` in the large build: 2 of 149 flipped queue entries (a
-    sequence bit of a cluster of crossings 768 and 2085) never left their
-    port, neither flipped nor as they were, so the entry was lost without a
-    parity drop. The cause was not settled. The small build passes.
   - `upsets` in both builds: of each pair of voted registers flipped in one
     cycle, `VOTES_TIMER`, `VOTES_INTAKE`, `VOTES_COLLECTOR`, `VOTES_FITTER`,
     `VOTES_FRAMER`, `VOTES_CONFIG`, `VOTES_FCMD`, `VOTES_I2C` and
@@ -167,8 +163,14 @@ reports them without failing. Nothing here fails CI.
 - The intake's capture, request and cluster stages vote the close path but
   not the hit's own crossing, bank or BCID history copy, so an upset there
   can move one accepted hit into another crossing of its window.
-- In `dr5_upsets` (large build, seed 1) 4 of the 150 flipped queue entries
-  left their port unflipped, because the queue had already copied them out
+- Before `dr5_upsets` added the pairs of port heads and lane stage fields,
+  its large-build run (seed 1) lost 2 of 149 flipped queue entries (a
+  sequence bit of a cluster of crossings 768 and 2085): they never left their
+  port, neither flipped nor as they were, and no parity drop was counted. The
+  cause was not settled. The run with the pairs draws other upsets and
+  passes, so the fault is no longer exercised by `make test`.
+- In `dr5_upsets` (large build, seed 1) 11 of the 150 queue entries flipped
+  behind the head left their port unflipped, because the queue had already copied them out
   of `mem` towards its head. That copy has no backdoor name in
   `doc/design.rst`, so upsets in it are not injected.
 - A close marker dropped for bad parity leaves its crossing open until the
