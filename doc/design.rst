@@ -412,7 +412,14 @@ Signal                 Dir  W               Meaning
 ``vote_mismatch``      out  1               register, to ``VOTES_INTAKE``
 =====================  ===  ==============  ==========================================
 
-The queue's marker, sequence and bank fields carry the entry parity above.
+The queue's marker, sequence and bank fields carry the entry parity above,
+both in the array (``g_port[p].u_intake_port.u_queue.mem``) and in the head
+register (``g_port[p].u_intake_port.u_queue.head_reg``), at bits
+``[CENT_W+11:CENT_W+1]`` of an entry under ``msf_top``. An upset in either
+copy of an entry is found by the merge when the entry is at the head, and the
+entry is dropped there and counted in ``QUEUE_PARITY_DROPS``. The array slot at
+the read pointer is a copy of the head register that is never read again.
+
 The close of a crossing is voted in the capture, request and cluster stages,
 from the timer outputs up to the marker write, because an upset there would
 write a marker of another crossing whose entry parity is valid, or lose one.

@@ -290,13 +290,14 @@ cell before it is counted, and a bad cell may wait one sweep pass, which
 outlasts the end of the run. It must not exceed the cells hit.
 
 The ``dr5_upsets`` test alternates between two kinds of upset, 150 each. One
-flips a bank, sequence, marker or parity bit of a port queue entry behind the
-head. A monitor bound to each intake port follows the entry to the merge, and
-a monitor bound to the merge records its parity drops. Every entry that
-leaves its port with bad parity must be dropped and counted in
-``QUEUE_PARITY_DROPS``, and an entry that leaves its port unflipped (the flip
-landed after the queue had copied the entry towards its head) expects no
-drop. The other flips one bit of a parity-checked stage register of a voter
+flips a bank, sequence, marker or parity bit of a queued port entry, in the
+head register if the entry is at the head and in the array otherwise. The
+injector notes which pop of the port will carry the entry, and a monitor
+bound to each intake port requires that this pop carries it flipped, that no
+head with bad parity stays at its port for a cycle, and that both the head
+register and the array are hit in the run. A monitor bound to the merge
+records its parity drops. Every entry that leaves its port with bad parity
+must be dropped and counted in ``QUEUE_PARITY_DROPS``. The other flips one bit of a parity-checked stage register of a voter
 lane (the read, modify and write stage fields and their parity bits), taking
 the fields in turn. Each must count exactly once in ``PIPE_PARITY_DROPS``. In
 both cases the run log names the crossing of the entry or of the operation in

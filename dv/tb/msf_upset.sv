@@ -24,19 +24,25 @@ package msf_upset_pkg;
   // Port queues, enrolled by their hooks
   string queue_path[$];
   int pending_queue = -1;
-  int pending_offset = 0;
+  int unsigned pending_offset = 0;
   int pending_field_bit = 0;
   bit queue_flipped = 0;
+  bit flipped_head = 0;
+  int flipped_position = 0;
   int flipped_slot = 0;
   int flipped_level = 0;
   int flipped_used = 0;
+  int flipped_pop = 0;
   string flipped_port;
 
   // Entries seen leaving each port, and parity drops seen at the merge
   int pop_cycle[$];
   int pop_port[$];
+  int pop_number[$];
   bit pop_bad[$];
   logic [63:0] pop_entry[$];
+  int port_pops[$];
+  int bad_heads_held = 0;
   int parity_drop_cycle[$];
   int intake_ports = 0;
   string port_path[$];
@@ -74,8 +80,14 @@ package msf_upset_pkg;
 
   function automatic int enroll_port(string path);
     port_path.push_back(path);
+    port_pops.push_back(0);
     intake_ports++;
     return intake_ports - 1;
+  endfunction
+
+  function automatic int find_port(string path);
+    foreach (port_path[i]) if (port_path[i] == path) return i;
+    return -1;
   endfunction
 
 endpackage
@@ -112,9 +124,10 @@ bind msf_ram_1r1w msf_ram_upset_hook #(
 );
 
 // Flip hook for the port queues
-// The flip lands in a protected field (bank, sequence, marker or parity) of an entry behind the
-// head, so the entry is still queued when the merge checks it. The entry monitor below confirms
-// that every flipped entry reaches the merge.
+// The flip lands in a protected field (bank, sequence, marker or parity) of a queued entry, in
+// the head register for the entry at the head and in the array for the others, and the hook
+// notes which pop of its port will carry the entry. The entry in the array at the read pointer
+// is a dead copy of the head, so it is never picked.
 module msf_queue_upset_hook #(
     parameter CENT_W = 12
 ) (
@@ -125,8 +138,11 @@ module msf_queue_upset_hook #(
   localparam FIELD_BITS = 11;
 
   int index;
+  int port;
   int level;
+  int position;
   int slot;
+  int field_bit;
   string port_path;
   string suffix = ".u_queue.u_upset_hook";
 
@@ -139,18 +155,30 @@ module msf_queue_upset_hook #(
   always @(negedge clk) begin
     if (msf_upset_pkg::pending_queue == index) begin
       level = int'(msf_port_queue.u_level.q);
+      port = msf_upset_pkg::find_port(port_path);
       msf_upset_pkg::queue_flipped = 0;
-      if (level >= 2) begin
-        slot = (int'(msf_port_queue.u_rd_ptr.q) + 1 + msf_upset_pkg::pending_offset % (level - 1)) %
-            `MSF_FIFO_DEPTH;
-        msf_upset_pkg::flipped_word = 256'(msf_port_queue.mem[slot]);
-        msf_port_queue.mem[slot][FIELD_LSB+msf_upset_pkg::pending_field_bit%FIELD_BITS] =
-            ~msf_port_queue.mem[slot][FIELD_LSB+msf_upset_pkg::pending_field_bit%FIELD_BITS];
+      if (level >= 1 && port >= 0) begin
+        position = int'(msf_upset_pkg::pending_offset % level);
+        slot = (int'(msf_port_queue.u_rd_ptr.q) + position) % `MSF_FIFO_DEPTH;
+        field_bit = FIELD_LSB + msf_upset_pkg::pending_field_bit % FIELD_BITS;
+
+        // Flip the head register or an array entry behind it
+        if (position == 0) begin
+          msf_upset_pkg::flipped_word = 256'(msf_port_queue.head_reg);
+          msf_port_queue.head_reg[field_bit] = ~msf_port_queue.head_reg[field_bit];
+        end else begin
+          msf_upset_pkg::flipped_word = 256'(msf_port_queue.mem[slot]);
+          msf_port_queue.mem[slot][field_bit] = ~msf_port_queue.mem[slot][field_bit];
+        end
+
         msf_upset_pkg::queue_flipped = 1;
+        msf_upset_pkg::flipped_head = position == 0;
+        msf_upset_pkg::flipped_position = position;
         msf_upset_pkg::flipped_slot = slot;
         msf_upset_pkg::flipped_level = level;
         msf_upset_pkg::flipped_used = (int'(msf_port_queue.u_wr_ptr.q) - int'(msf_port_queue.u_rd_ptr.q) +
                                        `MSF_FIFO_DEPTH) % `MSF_FIFO_DEPTH;
+        msf_upset_pkg::flipped_pop = msf_upset_pkg::port_pops[port] + position;
         msf_upset_pkg::flipped_port = port_path;
       end
       msf_upset_pkg::pending_queue = -1;
@@ -197,9 +225,14 @@ module msf_entry_monitor #(
       if (head_valid && head_pop) begin
         msf_upset_pkg::pop_cycle.push_back(cycle);
         msf_upset_pkg::pop_port.push_back(port);
+        msf_upset_pkg::pop_number.push_back(msf_upset_pkg::port_pops[port]);
         msf_upset_pkg::pop_bad.push_back(parity_bad);
         msf_upset_pkg::pop_entry.push_back(64'(head_entry));
+        msf_upset_pkg::port_pops[port]++;
       end
+
+      // Count heads with bad parity that the merge leaves in place
+      if (head_valid && parity_bad && !head_pop) msf_upset_pkg::bad_heads_held++;
     end
   end
 
@@ -376,7 +409,9 @@ module msf_upset #(
   int stages_live = 0;
   int entries_missed = 0;
   int entry_kinds[2];
+  int entry_places[2];
   int entry_cycle[$];
+  int entry_pop[$];
   string entry_port[$];
   logic [63:0] entry_value[$];
   logic [63:0] entry_flip[$];
@@ -853,19 +888,21 @@ module msf_upset #(
     return now - ((now - seq_number) % 256 + 256) % 256;
   endfunction
 
-  // Flip a protected field of a queued entry, retrying until some port holds two entries
+  // Flip a protected field of a queued entry, retrying until some port holds one
   task automatic upset_entry(int tries);
     int queue;
     int owner;
     int seq_number;
     int field;
     bit marker;
+    int requested;
     string field_names[4] = '{"bank", "sequence", "marker", "parity"};
     for (int attempt = 0; attempt < tries; attempt++) begin
       queue = $urandom % msf_upset_pkg::queue_path.size();
       msf_upset_pkg::pending_offset = $urandom;
       msf_upset_pkg::pending_field_bit = $urandom % 11;
       msf_upset_pkg::pending_queue = queue;
+      requested = int'(cycle_count);
       wait_taken(msf_upset_pkg::pending_queue, "queue upset");
       if (msf_upset_pkg::queue_flipped) begin
         seq_number = int'(msf_upset_pkg::flipped_word[CentW+2+:8]);
@@ -874,17 +911,22 @@ module msf_upset #(
             (msf_upset_pkg::pending_field_bit <= 8) ? 1 : msf_upset_pkg::pending_field_bit - 7;
         owner = crossing_of(seq_number);
         $fdisplay(log_fd, "E %0d", owner);
-        entry_cycle.push_back(int'(cycle_count));
+        entry_cycle.push_back(requested);
+        entry_pop.push_back(msf_upset_pkg::flipped_pop);
         entry_port.push_back(msf_upset_pkg::flipped_port);
         entry_flip.push_back(64'(1) << (CentW + 1 + msf_upset_pkg::pending_field_bit));
         entry_value.push_back(64'(msf_upset_pkg::flipped_word) ^ entry_flip[$]);
         entry_note.push_back($sformatf(
-                             "cycle %0d queue %0d slot %0d, level %0d, %0d slots between pointers, %s of crossing %0d, %s bit",
-                             int'(cycle_count), queue, msf_upset_pkg::flipped_slot,
+                             "cycle %0d queue %0d %s, level %0d, %0d slots between pointers, %s of crossing %0d, %s bit",
+                             requested, queue,
+                             msf_upset_pkg::flipped_head ? "head register" :
+                             $sformatf("slot %0d, entry %0d behind the head", msf_upset_pkg::flipped_slot,
+                                       msf_upset_pkg::flipped_position),
                              msf_upset_pkg::flipped_level, msf_upset_pkg::flipped_used,
                              marker ? "marker" : "cluster", owner, field_names[field]));
         entries_injected++;
         entry_kinds[marker]++;
+        entry_places[msf_upset_pkg::flipped_head]++;
         return;
       end
       @(negedge clk);
@@ -1011,54 +1053,48 @@ module msf_upset #(
     end
   endtask
 
-  // Port index of an intake port path
-  function automatic int port_index(string path);
-    foreach (msf_upset_pkg::port_path[i]) if (msf_upset_pkg::port_path[i] == path) return i;
-    return -1;
-  endfunction
-
   // Follow every flipped entry to the merge and match bad entries with parity drops
-  // An entry that leaves its port unflipped was already copied out of the array when the flip
-  // landed, so it is reported and expects no drop.
+  // The hook names the pop of its port that carries the flipped entry, so that pop must carry it
+  // flipped, with bad parity.
   task automatic check_entries(output int reached);
     int drops[$] = msf_upset_pkg::parity_drop_cycle;
     int bad_total = 0;
     int unmatched[2] = '{0, 0};
-    int stale = 0;
+    int wrong = 0;
     int vanished = 0;
     int shown = 0;
     int found;
     int port;
     bit marker;
-    logic [63:0] original;
 
-    // Find each flipped entry leaving its own port, flipped or as it was
+    // Find the pop that carries each flipped entry
     reached = 0;
     foreach (entry_cycle[i]) begin
-      port = port_index(entry_port[i]);
-      original = entry_value[i] ^ entry_flip[i];
+      port = msf_upset_pkg::find_port(entry_port[i]);
       found = -1;
       foreach (msf_upset_pkg::pop_cycle[j]) begin
-        if (msf_upset_pkg::pop_cycle[j] >= entry_cycle[i] && msf_upset_pkg::pop_port[j] == port &&
-            (msf_upset_pkg::pop_entry[j] == entry_value[i] ||
-             msf_upset_pkg::pop_entry[j] == original)) begin
+        if (msf_upset_pkg::pop_port[j] == port && msf_upset_pkg::pop_number[j] == entry_pop[i]) begin
           found = j;
           break;
         end
       end
-      if (found >= 0 && msf_upset_pkg::pop_entry[found] == entry_value[i]) begin
-        reached++;
-        $fdisplay(log_fd, "Y %0d", CntQueueParity);
-      end else if (found >= 0) begin
-        stale++;
-        if (shown < 5) begin
-          $display("upset: left its port unflipped: %s", entry_note[i]);
-          shown++;
-        end
-      end else begin
+      if (found < 0) begin
         vanished++;
         problem($sformatf("never left its port: %s", entry_note[i]));
+      end else if (msf_upset_pkg::pop_entry[found] != entry_value[i] ||
+                   msf_upset_pkg::pop_cycle[found] < entry_cycle[i]) begin
+        wrong++;
+        problem($sformatf("left its port as %h in cycle %0d, %h expected: %s",
+                          msf_upset_pkg::pop_entry[found], msf_upset_pkg::pop_cycle[found],
+                          entry_value[i], entry_note[i]));
+      end else begin
+        reached++;
+        $fdisplay(log_fd, "Y %0d", CntQueueParity);
       end
+    end
+    if (msf_upset_pkg::bad_heads_held > 0) begin
+      problem($sformatf("a head with bad parity stayed at its port in %0d cycles",
+                        msf_upset_pkg::bad_heads_held));
     end
 
     // Match every bad entry with a parity drop a few cycles later
@@ -1087,9 +1123,10 @@ module msf_upset #(
       end
     end
 
-    $display("upset: %0d entries hit (%0d clusters, %0d markers), %0d reached the merge flipped",
-             entries_injected, entry_kinds[0], entry_kinds[1], reached);
-    $display("upset: %0d left their port unflipped, %0d never left", stale, vanished);
+    $display("upset: %0d entries hit (%0d clusters, %0d markers, %0d at the head, %0d in the array), %0d reached the merge flipped",
+             entries_injected, entry_kinds[0], entry_kinds[1], entry_places[1], entry_places[0],
+             reached);
+    $display("upset: %0d left their port otherwise, %0d never left", wrong, vanished);
     $display("upset: %0d entries left a port with bad parity, %0d parity drops reported",
              bad_total, msf_upset_pkg::parity_drop_cycle.size());
     $display("upset: %0d clusters and %0d markers with bad parity had no parity drop", unmatched[0],
@@ -1166,7 +1203,8 @@ module msf_upset #(
       $display("upset: %0d lane stage fields (%0d holding an operation), PIPE_PARITY_DROPS %0d",
                stages_injected, stages_live, seen);
       if (seen != stages_injected) problem("PIPE_PARITY_DROPS differs from the stage fields hit");
-      if (entries_injected == 0) problem("no queue entry was hit");
+      if (entry_places[1] == 0) problem("no queue head was hit");
+      if (entry_places[0] == 0) problem("no queue entry behind the head was hit");
     end else if (mode == "accumulator_upsets") begin
       $display("upset: %0d cells owned by an open crossing, CELL_PARITY_ERRORS %0d", cells_owned,
                counter(CntCellParity));

@@ -121,11 +121,6 @@ or a weakness found so far. Tests that fail are listed in
 `TOP_KNOWN_FAILING` in `dv/tb/top.mk` and run by `make test-known`, which
 reports them without failing. Nothing here fails CI.
 
-- Top-level runs that fail today (`make test-known`):
-  - `dr5_upsets` in the large build: 2 of 149 flipped queue entries (a
-    sequence bit of a cluster of crossings 768 and 2085) never left their
-    port, neither flipped nor as they were, so the entry was lost without a
-    parity drop. The cause was not settled. The small build passes.
 - Bandwidth limit of the small build: its two ports carry four layers and
   cannot carry every strip within its window at Poisson mean 6, so `make
   loss` fails for the small build. Over 100,000 crossings the front-end
@@ -155,10 +150,6 @@ reports them without failing. Nothing here fails CI.
 - The intake's capture, request and cluster stages vote the close path but
   not the hit's own crossing, bank or BCID history copy, so an upset there
   can move one accepted hit into another crossing of its window.
-- In `dr5_upsets` (large build, seed 1) 4 of the 150 flipped queue entries
-  left their port unflipped, because the queue had already copied them out
-  of `mem` towards its head. That copy has no backdoor name in
-  `doc/design.rst`, so upsets in it are not injected.
 - A close marker dropped for bad parity leaves its crossing open until the
   forced close at cycle 90, and the later crossings' markers wait behind it
   in the merge. Before the merge and voter voting changes, `dr5_upsets`
