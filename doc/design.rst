@@ -348,15 +348,17 @@ Instance (under ``msf_top``)                     Width  Fields
 msf_intake_port
 ~~~~~~~~~~~~~~~
 
-One instance per port (parameter ``PORT_INDEX``). It registers the hit,
-matches it against the history with the crossing of its transfer cycle, reads
-the mask bit of its crossing's bank, builds clusters per layer and writes
-clusters and close markers into a 32-entry queue that takes up to three
-entries per cycle (two open clusters and the marker). Ready is a register,
-high when the queue has room for every hit that can still be in the pipeline
-plus one marker cycle. The queue presents its head entry from a register that
-is loaded with the next entry when the head is popped, so the merge's pop
-decision in each cycle starts at flops instead of the array read.
+One instance per port (parameter ``PORT_INDEX``). It matches the hit against
+the history of its transfer cycle as it registers it, so the capture stage
+holds the hit, one match bit per history entry and the crossing of the
+transfer cycle. The port then reads the mask bit of its crossing's bank,
+builds clusters per layer and writes clusters and close markers into a
+32-entry queue that takes up to three entries per cycle (two open clusters and
+the marker). Ready is a register, high when the queue has room for every hit
+that can still be in the pipeline plus one marker cycle. The queue presents
+its head entry from a register that is loaded with the next entry when the
+head is popped, so the merge's pop decision in each cycle starts at flops
+instead of the array read.
 
 A mask read whose word has a double error returns ``mask_rd_err`` with the
 mask bit. The port uses the bit as read and, one cycle later, raises
@@ -425,7 +427,9 @@ from the timer outputs up to the marker write, because an upset there would
 write a marker of another crossing whose entry parity is valid, or lose one.
 The hit's crossing, bank and history match in these stages are voted as
 well, because an upset there would move an accepted hit into another crossing
-of its window. The voted registers are these. Each copy x (a, b or c) is reached by backdoor at
+of its window. The hit's valid bit, layer and strip are not voted, so an
+upset there can change, add or remove one hit. The voted registers are these.
+Each copy x (a, b or c) is reached by backdoor at
 ``g_port[p].u_intake_port.<instance>.u_copy_<x>.value_reg`` under ``msf_top``.
 
 =========================  ==============================  ======================================
@@ -439,6 +443,12 @@ Instance                   Width                           Content
                                                            number of the closing crossing
 ``u_close_build``          10                              close, marker to be written, sequence
                                                            number of the closing crossing
+``u_hit_capture``          16                              crossing of the transfer cycle, match
+                                                           of the hit with history entries 7
+                                                           down to 0 (entry i is i crossings
+                                                           old)
+``u_hit_request``          9                               crossing and bank of the accepted hit
+``u_hit_build``            9                               crossing and bank of the accepted hit
 ``gen_layer[i].u_open``    ``15 + 2*STRIP_W``              open cluster of layer i: valid,
                                                            crossing, bank, first and last strip,
                                                            width, room for one more strip

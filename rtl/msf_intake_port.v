@@ -85,24 +85,22 @@ module msf_intake_port #(
   wire    [                  SEQ_W-1:0] capture_close_seq_reg;
   reg                                   capture_layer_reg;
   reg     [                STRIP_W-1:0] capture_strip_reg;
-  reg     [                 PAIR_W-1:0] capture_pair_reg;
-  reg     [                  SEQ_W-1:0] capture_seq_reg;
-  reg     [HIST_DEPTH*HIST_ENTRY_W-1:0] capture_history_reg;
+  wire    [                  SEQ_W-1:0] capture_seq_reg;
+  wire    [             HIST_DEPTH-1:0] capture_match_reg;
 
   // Match results
   reg     [             HIST_DEPTH-1:0] pair_match;
   reg     [             HIST_DEPTH-1:0] latest_match;
-  reg     [             HIST_DEPTH-1:0] candidate_live;
   reg     [       HIST_DEPTH*SEQ_W-1:0] candidate_seq;
   reg     [             HIST_DEPTH-1:0] candidate_bank;
   reg     [           HIST_ENTRY_W-1:0] history_entry;
   reg     [           XING_TABLE_W-1:0] bank_index;
   reg                                   match_found;
-  reg                                   select_live;
   reg     [                  SEQ_W-1:0] select_seq;
   reg                                   select_bank;
   wire                                  accept;
   wire                                  late;
+  integer                               age;
   integer                               lateness;
   integer                               choice;
 
@@ -113,8 +111,8 @@ module msf_intake_port #(
   wire    [                  SEQ_W-1:0] request_close_seq_reg;
   reg                                   request_layer_reg;
   reg     [                STRIP_W-1:0] request_strip_reg;
-  reg     [                  SEQ_W-1:0] request_seq_reg;
-  reg                                   request_bank_reg;
+  wire    [                  SEQ_W-1:0] request_seq_reg;
+  wire                                  request_bank_reg;
   reg                                   late_valid_reg;
   reg     [                  SEQ_W-1:0] late_seq_reg;
   reg                                   oow_valid_reg;
@@ -130,8 +128,8 @@ module msf_intake_port #(
   reg     [                STRIP_W-1:0] build_strip_reg;
   reg     [                STRIP_W-1:0] build_prev_strip_reg;
   reg                                   build_has_prev_reg;
-  reg     [                  SEQ_W-1:0] build_seq_reg;
-  reg                                   build_bank_reg;
+  wire    [                  SEQ_W-1:0] build_seq_reg;
+  wire                                  build_bank_reg;
   wire    [            PORT_LAYERS-1:0] open_valid;
   wire    [            PORT_LAYERS-1:0] replace;
   wire    [    PORT_LAYERS*ENTRY_W-1:0] emit_entry;
@@ -161,6 +159,7 @@ module msf_intake_port #(
 
   // Voting
   wire    [                        2:0] close_mismatch;
+  wire    [                        2:0] hit_mismatch;
   wire    [            PORT_LAYERS-1:0] open_mismatch;
   wire                                  queue_mismatch;
   wire                                  ready_mismatch;
@@ -210,25 +209,42 @@ module msf_intake_port #(
   );
 
   always @(posedge clk) begin
-    capture_layer_reg   <= s_hit_layer;
-    capture_strip_reg   <= s_hit_strip;
-    capture_pair_reg    <= {s_hit_bcr, s_hit_bcid};
-    capture_seq_reg     <= seq;
-    capture_history_reg <= history;
+    capture_layer_reg <= s_hit_layer;
+    capture_strip_reg <= s_hit_strip;
   end
 
-  // Match every history entry in parallel
+  // Match the hit against the live history entries of its transfer cycle.
+  // Matching ahead of the capture register leaves eight match bits to vote
+  // instead of the whole history.
+  always @* begin
+    for (age = 0; age < HIST_DEPTH; age = age + 1) begin
+      history_entry = history[age*HIST_ENTRY_W+:HIST_ENTRY_W];
+      pair_match[age] = history_entry[HIST_VALID_BIT] &&
+          (history_entry[PAIR_W-1:0] == {s_hit_bcr, s_hit_bcid});
+    end
+  end
+
+  // Vote the match and its crossing. An upset there would move an accepted
+  // hit into another crossing of its window with valid entry parity.
+  msf_tmr_reg #(
+      .WIDTH(SEQ_W + HIST_DEPTH)
+  ) u_hit_capture (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (1'b1),
+      .d       ({seq, pair_match}),
+      .q       ({capture_seq_reg, capture_match_reg}),
+      .mismatch(hit_mismatch[0])
+  );
+
+  // Keep the most recent match and look up the bank of each candidate
   always @* begin
     match_found = 1'b0;
     for (lateness = 0; lateness < HIST_DEPTH; lateness = lateness + 1) begin
-      history_entry = capture_history_reg[lateness*HIST_ENTRY_W+:HIST_ENTRY_W];
-      pair_match[lateness] = history_entry[HIST_VALID_BIT] &&
-          (history_entry[PAIR_W-1:0] == capture_pair_reg);
-      latest_match[lateness] = pair_match[lateness] && !match_found;
-      match_found = match_found || pair_match[lateness];
+      latest_match[lateness] = capture_match_reg[lateness] && !match_found;
+      match_found = match_found || capture_match_reg[lateness];
 
       candidate_seq[lateness*SEQ_W+:SEQ_W] = capture_seq_reg - lateness[SEQ_W-1:0];
-      candidate_live[lateness] = history_entry[HIST_VALID_BIT];
       bank_index = candidate_seq[lateness*SEQ_W+:XING_TABLE_W];
       candidate_bank[lateness] = xing_bank[bank_index];
     end
@@ -236,21 +252,19 @@ module msf_intake_port #(
 
   // Select the most recent match
   always @* begin
-    select_live = 1'b0;
     select_seq  = {SEQ_W{1'b0}};
     select_bank = 1'b0;
     for (choice = 0; choice <= MAX_LATENESS; choice = choice + 1) begin
       if (latest_match[choice]) begin
-        select_live = candidate_live[choice];
         select_seq  = candidate_seq[choice*SEQ_W+:SEQ_W];
         select_bank = candidate_bank[choice];
       end
     end
   end
 
-  // Classify the hit
-  assign accept = (|latest_match[MAX_LATENESS:0]) && select_live;
-  assign late   = latest_match[LATE_INDEX] && candidate_live[LATE_INDEX];
+  // Classify the hit, whose matched entry is always live
+  assign accept = |latest_match[MAX_LATENESS:0];
+  assign late   = latest_match[LATE_INDEX];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -288,11 +302,20 @@ module msf_intake_port #(
   );
 
   always @(posedge clk) begin
-    request_layer_reg     <= capture_layer_reg;
-    request_strip_reg     <= capture_strip_reg;
-    request_seq_reg       <= select_seq;
-    request_bank_reg      <= select_bank;
+    request_layer_reg <= capture_layer_reg;
+    request_strip_reg <= capture_strip_reg;
   end
+
+  msf_tmr_reg #(
+      .WIDTH(SEQ_W + 1)
+  ) u_hit_request (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (1'b1),
+      .d       ({select_seq, select_bank}),
+      .q       ({request_seq_reg, request_bank_reg}),
+      .mismatch(hit_mismatch[1])
+  );
 
   // Request the mask bit of the crossing bank
   assign mask_rd_bank  = request_bank_reg;
@@ -327,9 +350,18 @@ module msf_intake_port #(
     build_strip_reg      <= request_strip_reg;
     build_prev_strip_reg <= request_strip_reg - 1'b1;
     build_has_prev_reg   <= (request_strip_reg != {STRIP_W{1'b0}});
-    build_seq_reg        <= request_seq_reg;
-    build_bank_reg       <= request_bank_reg;
   end
+
+  msf_tmr_reg #(
+      .WIDTH(SEQ_W + 1)
+  ) u_hit_build (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (1'b1),
+      .d       ({request_seq_reg, request_bank_reg}),
+      .q       ({build_seq_reg, build_bank_reg}),
+      .mismatch(hit_mismatch[2])
+  );
 
   // Build one open cluster per layer
   genvar layer;
@@ -498,8 +530,8 @@ module msf_intake_port #(
     end else begin
       table_err_valid_reg <= build_valid_reg && mask_rd_err && !resync_load;
       table_err_seq_reg   <= build_seq_reg;
-      vote_mismatch_reg   <= (|close_mismatch) || (|open_mismatch) || queue_mismatch ||
-          ready_mismatch;
+      vote_mismatch_reg   <= (|close_mismatch) || (|hit_mismatch) || (|open_mismatch) ||
+          queue_mismatch || ready_mismatch;
     end
   end
 

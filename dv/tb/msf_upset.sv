@@ -575,6 +575,9 @@ module msf_upset #(
     add_voted("u_intake_port", "u_close_capture", 11, ports);
     add_voted("u_intake_port", "u_close_request", 10, ports);
     add_voted("u_intake_port", "u_close_build", 10, ports);
+    add_voted("u_intake_port", "u_hit_capture", 16, ports);
+    add_voted("u_intake_port", "u_hit_request", 9, ports);
+    add_voted("u_intake_port", "u_hit_build", 9, ports);
     add_voted("gen_layer", "u_open", 15 + 2 * StripW, 2 * ports);
     add_voted("u_intake_port", "u_ready", 1, ports);
     add_voted("u_queue", "u_wr_ptr", 5, ports);

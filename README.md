@@ -147,9 +147,9 @@ reports them without failing. Nothing here fails CI.
   run was stopped. The voter lane's split of the offset decode and the
   subtract into two stages and the command input register are therefore not
   timed either.
-- The intake's capture, request and cluster stages vote the close path but
-  not the hit's own crossing, bank or BCID history copy, so an upset there
-  can move one accepted hit into another crossing of its window.
+- The intake's capture, request and cluster stages do not vote the hit's
+  valid bit, layer or strip, so an upset there can change, add or remove one
+  hit.
 - A close marker dropped for bad parity leaves its crossing open until the
   forced close at cycle 90, and the later crossings' markers wait behind it
   in the merge. Before the merge and voter voting changes, `dr5_upsets`
