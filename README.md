@@ -171,19 +171,9 @@ reports them without failing. Nothing here fails CI.
   run was stopped. The voter lane's split of the offset decode and the
   subtract into two stages and the command input register are therefore not
   timed either.
-- The intake's capture, request and cluster stages vote the close path but
-  not the hit's own crossing, bank or BCID history copy, so an upset there
-  can move one accepted hit into another crossing of its window.
-- Before `dr5_upsets` added the pairs of port heads and lane stage fields,
-  its large-build run (seed 1) lost 2 of 149 flipped queue entries (a
-  sequence bit of a cluster of crossings 768 and 2085): they never left their
-  port, neither flipped nor as they were, and no parity drop was counted. The
-  cause was not settled. The run with the pairs draws other upsets and
-  passes, so the fault is no longer exercised by `make test`.
-- In `dr5_upsets` (large build, seed 1) 11 of the 150 queue entries flipped
-  behind the head left their port unflipped, because the queue had already copied them out
-  of `mem` towards its head. That copy has no backdoor name in
-  `doc/design.rst`, so upsets in it are not injected.
+- The intake's capture, request and cluster stages do not vote the hit's
+  valid bit, layer or strip, so an upset there can change, add or remove one
+  hit.
 - `CELL_PARITY_ERRORS` is checked in `accumulator_upsets` only as at most the
   cells hit, because a flipped cell can be overwritten by a write already in
   flight, or wait for a sweep pass beyond the end of the run.
