@@ -1290,6 +1290,59 @@ module tb_config
     check_tables("after the double errors were rewritten");
   endtask
 
+  // Double errors found by the mask and offset scrubs in one cycle. Every mask
+  // word holds one, so the read of the single bad offset word meets a bad mask
+  // read whatever the scrub order, and each read counts once.
+  task automatic test_double_errors_meet();
+    logic [MASK_CODE_W-1:0] mask_saved[MASK_WORDS];
+    logic [OFFSET_CODE_W-1:0] offset_saved;
+    int used[$];
+    int offset_word;
+    int first;
+    int uncorrectable_before;
+    $display("config: double errors met by the mask and offset scrubs");
+    bus_write(`MSF_REG_SCRUB, 8'd0);
+    idle(4);
+    for (int word = 0; word < MASK_WORDS; word++) begin
+      mask_saved[word] = dut.u_tables.mask_mem[word];
+      first = $urandom_range(MASK_CODE_W - 1, 0);
+      flip_mask(word, first);
+      flip_mask(word, (first + $urandom_range(MASK_CODE_W - 1, 1)) % MASK_CODE_W);
+      bad_mask_word[word] = 1'b1;
+    end
+    offset_word = pick_word(int'(!live_m), OFFSET_WORDS / 2, used);
+    offset_saved = dut.u_tables.offset_mem[offset_word];
+    first = $urandom_range(OFFSET_CODE_W - 1, 0);
+    flip_offset(offset_word, first);
+    flip_offset(offset_word, (first + $urandom_range(OFFSET_CODE_W - 1, 1)) % OFFSET_CODE_W);
+
+    // Scrub for one offset pass, which reads every mask word several times
+    uncorrectable_before = uncorrectable_seen;
+    bus_write(`MSF_REG_SCRUB, 8'd1);
+    idle(OFFSET_WORDS - 1);
+    bus_write(`MSF_REG_SCRUB, 8'd0);
+    idle(8);
+    if (uncorrectable_seen - uncorrectable_before != OFFSET_WORDS + 1) begin
+      fail($sformatf(
+           "ECC_UNCORRECTABLE counted %0d scrub reads, expected %0d",
+           uncorrectable_seen - uncorrectable_before,
+           OFFSET_WORDS + 1
+           ));
+    end
+    $display("config: %0d double errors counted in %0d scrub cycles",
+             uncorrectable_seen - uncorrectable_before, OFFSET_WORDS);
+
+    // Put the words back
+    for (int word = 0; word < MASK_WORDS; word++) begin
+      dut.u_tables.mask_mem[word] = mask_saved[word];
+    end
+    dut.u_tables.offset_mem[offset_word] = offset_saved;
+    bad_mask_word.delete();
+    bus_write(`MSF_REG_SCRUB, 8'd1);
+    idle(2);
+    check_tables("after the double errors met by two scrubs");
+  endtask
+
   // Write a shadow byte with the value the model holds
   task automatic model_byte_rewrite(input int offset);
     int kind;
@@ -1490,6 +1543,11 @@ module tb_config
     // Protection of the tables and the voted registers
     test_single_errors(3);
     test_double_errors();
+    if ($test$plusargs("known_issues")) begin
+      test_double_errors_meet();
+    end else begin
+      $display("config: double errors met by two scrubs not run, a known issue (+known_issues runs it)");
+    end
     test_voted_upsets(NUM_FLIPS);
     $display("config: apply with the scrub running");
     write_random_config(2);
