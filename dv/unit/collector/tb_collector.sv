@@ -139,6 +139,12 @@ module tb_collector #(
   int flips = 0;
   int mismatches = 0;
 
+  // Upset in the close bank register of one lane, which is not voted
+  localparam UPSET_LANE = 2;
+  int upset_close_id = -1;
+  int upset_hit_seq = -1;
+  bit upset_flip_next = 1'b0;
+
   always @(posedge clk) begin
     if (!rst && vote_mismatch) mismatches++;
   end
@@ -414,7 +420,7 @@ module tb_collector #(
       end
       if (same) matched = 1'b1;
     end
-    if (!matched) begin
+    if (!matched && read_seq_prev != upset_hit_seq) begin
       fail($sformatf(
            "read of %0d: got%s, expected%s",
            read_seq_prev,
@@ -541,6 +547,11 @@ module tb_collector #(
 
     @(negedge clk);
     now++;
+    if (upset_flip_next) begin
+      dut.gen_lane[UPSET_LANE].u_lane.close_bank_reg[2] =
+          ~dut.gen_lane[UPSET_LANE].u_lane.close_bank_reg[2];
+      upset_flip_next = 1'b0;
+    end
     if (now > TICK_LIMIT) begin
       $display("FAIL time-out after %0d ticks", now);
       $fatal(1, "time-out");
@@ -566,6 +577,7 @@ module tb_collector #(
         ) < close_pct) begin
       closing = open_q.pop_front();
       closing.close_tick = now;
+      if (closing.id == upset_close_id) upset_flip_next = 1'b1;
       last_close_tick[closing.id%BANKS] = now;
       bank_closes[closing.id%BANKS].push_back(closing);
       if (bank_closes[closing.id%BANKS].size() > 3)
@@ -898,6 +910,32 @@ module tb_collector #(
     $display("directed: resync, %0d errors", errors);
   endtask
 
+  // Flip the close bank of one lane in the cycle of a close. Only the
+  // crossing closed may differ, so the crossing eight later is judged.
+  task automatic run_close_bank_upset();
+    if ($test$plusargs("known_issues")) begin
+      xing_c hit_x;
+      xing_c later_x;
+      hit_x = new_xing(1, ORDER_RANDOM);
+      add_cell(hit_x, UPSET_LANE, 10, 'b0011, 2);
+      prepare(hit_x);
+      for (int index = 1; index < BANKS; index++) prepare(new_xing(1, ORDER_RANDOM));
+      later_x = new_xing(1, ORDER_RANDOM);
+      add_cell(later_x, 5, 20, 'b0011, 2);
+      prepare(later_x);
+      expect_model(later_x, "close bank upset", '{5}, '{20});
+      upset_close_id = hit_x.id;
+      upset_hit_seq = hit_x.id & 255;
+      drain();
+      upset_close_id = -1;
+      upset_hit_seq = -1;
+      if (!later_x.read_done) fail("close bank upset: later crossing not read");
+      $display("upset: close bank upset in lane %0d, %0d errors", UPSET_LANE, errors);
+    end else begin
+      $display("upset: close bank upset not run, a known issue (+known_issues runs it)");
+    end
+  endtask
+
   // Random phases of traffic
   task automatic run_random(int crossings);
     int start_closes = closes;
@@ -973,6 +1011,7 @@ module tb_collector #(
     reset_dut(2);
     force_reads.push_back(next_id & 255);
     run_random(crossings);
+    run_close_bank_upset();
 
     repeat (2) @(negedge clk);
     $display("summary: %0d resyncs, %0d voted bits flipped, %0d corrections", resyncs, flips,

@@ -127,6 +127,9 @@ reports them without failing. Nothing here fails CI.
     cycle, `ECC_UNCORRECTABLE` counts one, because the configuration unit
     ORs the three scrub reports into a one-bit event (256 counted where 257
     were read in the small build).
+  - collector: a flipped close bank register in one lane frees and
+    snapshots the wrong slot bank, so the candidate of the crossing closed
+    stays valid and appears in the result of the crossing eight later.
 - Found by reading, not yet shown by a test: the collector's close and
   snapshot crossing registers, its engine crossing and its overflow report
   are not voted, so one upset can write one crossing's result or
