@@ -1157,8 +1157,9 @@ takes a cycle from a datapath read, a register access or the bank copy.
 ``SCRUB`` bit 0 enables it. The flop tables have a read path of their own for
 the scrub, which reads in every cycle without a write to its table and writes
 back in the next cycle. The coefficient scrub reads in cycles without a
-fitter read, a register read, a RAM write or a running copy, and writes back
-two cycles later. A write to the table between the read and the write-back
+fitter read, a register read, a table write or a running copy, and writes back
+two cycles later. Its own write-back does not hold off a read, because the
+read is always of the next word. A write to the table between the read and the write-back
 drops the write-back, and the scrub reads that word again. Only a word with a
 single error is written back and counted in ``ECC_CORRECTED``. A word with a
 double error is left as it is and counted in ``ECC_UNCORRECTABLE`` on every
