@@ -55,7 +55,7 @@ foreach mod_inst [[$block getTopModule] getChildren] {
 set voted_flops [dict create]
 proc count_voted_flop { name } {
   global voted_flops
-  if { [regexp {^(.*)/u_copy_([abc])/} $name -> register copy] } {
+  if { [regexp {^(.*)[./]u_copy_([abc])/} $name -> register copy] } {
     dict incr voted_flops "$register $copy"
   }
 }
