@@ -110,7 +110,7 @@ Figures come from the make targets named in each row, on the builds named.
 | Efficiency, small build | at least 98% | 99.36% (9,936 of 10,000 tracks) | `make efficiency` |
 | Fit accuracy | within 1 LSB of NumPy | worst 0.525 LSB slope, 0.500 LSB intercept over 88,072 segments of both builds | `make efficiency`, `make loss` |
 | Frames against the reference model | bit for bit | every frame of every top-level run in `make test` matches | `make test` |
-| Synthesis, large build (before voting and SECDED) | 360 MHz on ASAP7 | 826,556 cells, 96,812 flops, 136 macros, worst setup slack +1,142 ps at the slow corner before placement, 0 of 107,692 endpoints failing | `make synth` |
+| Synthesis, large build (voted, SECDED-protected RTL, before the last protection changes) | 360 MHz on ASAP7 | 1,075,676 cells, 117,050 flops, 136 macros, worst setup slack +625 ps at the slow corner before placement, 0 of 127,576 endpoints failing, three flops for each of 2,566 voted bits | `make synth` |
 
 The loss and efficiency measures are defined in `doc/verification.rst`.
 Because `make loss` stops at the failed simulation of the small build, the
@@ -177,17 +177,18 @@ reports them without failing. Nothing here fails CI.
   the same bound.
   Each mean draws its own traffic, so the limit was found for that seed
   only.
-- Synthesis (`make synth`) last finished on the RTL before voting, SECDED
-  and the command, I2C and watchdog units were added, so the flop count, the
-  three-flops-per-voted-bit check and the timing of the new logic are not
-  measured. It was started again on the voted, SECDED-protected RTL. The
-  first run stopped because the offset table with its check bits (19,456
-  bits) exceeded the flow's memory limit, which `syn/config.mk` now sets
-  above it. In the second run the ABC mapping of `msf_config`, whose netlist
-  is about 860,000 lines of BLIF, had not finished after 100 minutes, and the
-  run was stopped. The voter lane's split of the offset decode and the
-  subtract into two stages and the command input register are therefore not
-  timed either.
+- Synthesis (`make synth`, 1 hour 47 minutes of Yosys) last finished on
+  the RTL before the intake hit fields were voted, the merge took its new
+  close rule, every unit counted its corrected registers and the collector
+  and voter changes below. Those changes are not timed. The new intake
+  match runs from the hit port pins through a 15-bit compare to a voted
+  register. Placement and routing (`make pnr`) have not been run, so wire
+  delay and the buffering of the resync action's fan-out to every unit are
+  not in the figures.
+- Each voter lane carries its own copy of the operation's kind, bank, tag,
+  layer, centroid and sweep address (about 3,072 flops in the large build),
+  because each lane's stage parity covers its own copy. Sharing them was not
+  tried.
 - The intake's capture, request and cluster stages do not vote the hit's
   valid bit, layer or strip, so an upset there can change, add or remove one
   hit.
