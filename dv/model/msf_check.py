@@ -55,6 +55,7 @@ class Run:
         self.transfers = []
         self.pulses = []
         self.withheld = []
+        self.held = []
         self.stores = []
         self.reads = []
         self.upsets = set()
@@ -144,6 +145,8 @@ def parse_log(path, build):
                     current.pulses.append((int(fields[1]), int(fields[2])))
                 elif tag == "W" and len(fields) == 2:
                     current.withheld.append(int(fields[1]))
+                elif tag == "O" and len(fields) == 2:
+                    current.held.append(int(fields[1]))
                 elif tag == "E" and len(fields) == 2:
                     current.upsets.add(int(fields[1]))
                     current.upset_records = True
@@ -255,6 +258,8 @@ class Checker:
         self.out_of_window_hits = 0
         self.reads_compared = 0
         self.read_mismatches = 0
+        self.held_starts = set()
+        self.held_frames = 0
 
     def fail(self, reason):
         self.failures.append(reason)
@@ -300,6 +305,29 @@ class Checker:
             problems.append(f"flags {msf.format_flags(frame['flags'])}, "
                             f"expected {msf.format_flags(result.flags)}")
         elif frame["status"] != result.status:
+            problems.append(f"status {frame['status']}, expected {result.status}")
+        if problems:
+            self.mismatch(slot, result.crossing, "; ".join(problems), result.words, words)
+
+    def check_held_fields(self, slot, result, frame, words):
+        """Compare the frame of a crossing that never closed, which has no fit result.
+
+        Whether ghost removal runs without a close is not specified, so the
+        CANDIDATES flag is not compared. Clusters of a later crossing may still
+        wait behind the held close, so its status is only bounded.
+        """
+        problems = frame_problems(self.build, frame)
+        if frame["bcid"] != result.bcid:
+            problems.append(f"bcid {frame['bcid']}, expected {result.bcid}")
+        if frame["epoch"] != result.epoch & 0xF:
+            problems.append(f"epoch {frame['epoch']}, expected {result.epoch & 0xF}")
+        if frame["count"]:
+            problems.append(f"segment count {frame['count']} without a close")
+        if (frame["flags"] ^ result.flags) & ~msf.FLAG_CANDIDATES:
+            problems.append(f"flags {msf.format_flags(frame['flags'])}, "
+                            f"expected {msf.format_flags(result.flags)}")
+        first = result.crossing in self.held_starts
+        if (first and frame["status"] != result.status) or frame["status"] > result.status:
             problems.append(f"status {frame['status']}, expected {result.status}")
         if problems:
             self.mismatch(slot, result.crossing, "; ".join(problems), result.words, words)
@@ -393,7 +421,8 @@ class Checker:
                 continue
             frame = decoded.get(crossing + msf.LATENCY)
             result = results.get(crossing)
-            if crossing < msf.FIRST_LIVE or frame is None or frame["alignment"] or result is None:
+            if (crossing < msf.FIRST_LIVE or frame is None or frame["alignment"] or result is None
+                    or result.held):
                 self.efficiency_excluded += 1
                 continue
             self.efficiency_total += 1
@@ -487,7 +516,7 @@ class Checker:
         required = REQUIRED_COUNTERS + ((APPLIES, APPLIES_REFUSED) if run.applies else ())
         if run.upset_records:
             required += tuple(counter for counter in UPSET_COUNTERS if counter not in run.unpredicted)
-        if run.transfers or run.withheld:
+        if run.transfers or run.withheld or run.held:
             required += (APPLIES, APPLIES_REFUSED) + COMMAND_COUNTERS
         for counter in required:
             if counter not in seen:
@@ -511,7 +540,8 @@ class Checker:
 
     def start_schedule(self, model, run, index):
         schedule = model.start_run(run.applies, run.updates, run.transfers, run.withheld,
-                                   run.stores, run.reads)
+                                   run.stores, run.reads, run.held)
+        self.held_starts = set(run.held)
         if run.stores or run.reads:
             print(f"check: run {index}: {len(run.stores)} register bytes written, "
                   f"{schedule.posted} of them held through a drain, {len(run.reads)} read")
@@ -531,7 +561,7 @@ class Checker:
 
     def report_commands(self, model, run, index):
         commands = model.commands
-        if not run.transfers and not run.withheld:
+        if not run.transfers and not run.withheld and not run.held:
             return
         print(f"check: run {index}: {len(run.transfers)} command transfers, {commands.ignored} "
               f"in initialization, {commands.corrected} corrected, {commands.dropped} dropped")
@@ -545,6 +575,8 @@ class Checker:
                   "a pulse is pending")
         for crossing in run.withheld:
             print(f"check: run {index}: fit result of crossing {crossing} lost before its frame")
+        for crossing in run.held:
+            print(f"check: run {index}: closes held back from crossing {crossing}")
         for resync in model.resyncs:
             source = []
             if resync in model.command_resyncs:
@@ -630,6 +662,7 @@ class Checker:
         print(f"check: run {index} (line {run.line}): {len(run.hits)} hits, "
               f"{len(run.frames)} frames, {len(run.truths)} truth tracks")
         schedule = self.start_schedule(model, run, index)
+        self.held_frames = 0
         self.check_reads(model, run, index)
         intake = model.intake(run.hits)
         self.late_hits = intake.late_hits
@@ -666,6 +699,11 @@ class Checker:
             decoded[slot] = frame
             if frame["alignment"]:
                 self.mismatch(slot, crossing, "alignment frame in a live slot", result.words, words)
+                continue
+            if result.held:
+                self.held_frames += 1
+                self.frames_checked += 1
+                self.check_held_fields(slot, result, frame, words)
                 continue
             if self.noframes:
                 self.frames_checked += 1
@@ -708,6 +746,9 @@ class Checker:
                 result.seen_queue = False
                 result.deficit = 0
                 results[crossing] = result
+        if self.held_frames:
+            print(f"check: run {index}: {self.held_frames} frames of crossings without a close "
+                  "checked without their segments")
         if self.unpredictable > unpredictable:
             print(f"check: run {index}: {self.unpredictable - unpredictable} crossings overflow the hit buffer, "
                   "their segments are not compared")

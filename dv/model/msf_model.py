@@ -176,8 +176,10 @@ FCMD_NAMES = {FCMD_BCR: "crossing reset", FCMD_ORBIT: "orbit mark", FCMD_APPLY: 
 FCMD_DELAY = 2
 
 # Watchdog: a frame slot without a fit result is seen in the next crossing,
-# and the resync acts one crossing later
+# and the resync acts one crossing later. An open crossing is a stall once the
+# check of crossing c looks back this far plus the margin.
 WATCHDOG_SLOT_DELAY = LATENCY + 1
+WATCHDOG_CLOSE_DELAY = 10
 
 POPCOUNT = np.array([bin(value).count("1") for value in range(256)], dtype=np.int64)
 
@@ -846,6 +848,7 @@ class CrossingResult:
         self.hitbuf_overflows = 0
         self.hit_buffer = None
         self.predictable = True
+        self.held = False
         self.words = None
 
 
@@ -990,13 +993,16 @@ class Model:
         self.vote_cache = {}
         self.start_run()
 
-    def start_run(self, applies=(), updates=(), transfers=(), withheld=(), stores=(), reads=()):
+    def start_run(self, applies=(), updates=(), transfers=(), withheld=(), stores=(), reads=(),
+                  held=()):
         """Restart for a new reset with its applies, deposits, command transfers, the
-        crossings whose fit result the testbench withheld and the register accesses."""
+        crossings whose fit result the testbench withheld, the register accesses and
+        the crossings from which the testbench holds every close back."""
         config = self.config
         self.commands = Commands(transfers, config.cal_delay())
         self.timer = Timer(config.orbit_length(), config.bcr_value(), self.commands.bcr_acts)
         self.withheld = set(withheld)
+        self.held_from = sorted(set(held))
         self.cal_flags = set(self.commands.cal_pulses)
         self.orbit_errors = [acting for acting in self.commands.orbit_acts
                              if self.timer.bcid(acting) != 0]
@@ -1019,15 +1025,37 @@ class Model:
         if not margin:
             return
 
-        # A withheld fit leaves its frame slot without a result; the watchdog
-        # sees it in the next crossing and resyncs in the one after, unless the
-        # crossing was no longer live by then
-        for crossing in sorted(self.withheld):
-            check = crossing + WATCHDOG_SLOT_DELAY
-            if crossing < self.first_live(check) or self.alignment_slot(crossing + LATENCY):
+        # List the checks that can find a stall. A withheld fit leaves its frame
+        # slot without a result, and the check of the next crossing sees it. A
+        # held close leaves its crossing open for the close check, and its frame
+        # slot without a result as well. Later held crossings are discarded by
+        # the resync of the first one before their own checks come.
+        checks = []
+        for crossing in self.withheld:
+            checks.append((crossing + WATCHDOG_SLOT_DELAY, crossing, True))
+        for crossing in self.held_from:
+            checks.append((crossing + WATCHDOG_CLOSE_DELAY + margin, crossing, False))
+            checks.append((crossing + WATCHDOG_SLOT_DELAY, crossing, True))
+
+        # Resync after each check whose crossing is still live then, in crossing
+        # order, so that every resync placed so far judges the later checks
+        for check, crossing, slot in sorted(checks):
+            if crossing < self.first_live(check):
                 continue
-            self.watchdog_resyncs.append(check + 1)
+            if slot and self.alignment_slot(crossing + LATENCY):
+                continue
+            if check + 1 not in self.watchdog_resyncs:
+                self.watchdog_resyncs.append(check + 1)
             self.resyncs = sorted(set(self.resyncs) | {check + 1})
+
+    def held_close(self, crossing):
+        """True when the crossing never closes, because its close or an earlier one
+        is held back and no resync has acted since the hold began."""
+        position = bisect.bisect_right(self.held_from, crossing)
+        if not position:
+            return False
+        start = self.held_from[position - 1]
+        return self.first_live(crossing) <= start
 
     def first_live(self, crossing):
         """First live crossing of the reset or resync most recent at crossing."""
@@ -1286,6 +1314,8 @@ class Model:
         if number in self.cal_flags:
             flags |= FLAG_CAL
 
+        result.held = self.held_close(number)
+
         # Send an idle frame for an empty crossing
         if not clusters:
             key = (result.bcid, flags, result.epoch)
@@ -1314,7 +1344,10 @@ class Model:
         cells = self.vote_cache.pop(number, None)
         if cells is None:
             cells = self.vote([(number, clusters)], bank)[number]
-        result.candidates, result.candidate_overflow = self.select_candidates(cells, bank)
+
+        # Collect at the close, which a held crossing never reaches
+        if not result.held:
+            result.candidates, result.candidate_overflow = self.select_candidates(cells, bank)
         if result.candidate_overflow:
             flags |= FLAG_CANDIDATES
 

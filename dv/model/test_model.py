@@ -336,6 +336,59 @@ def test_checker():
     check("checker rejects a vote upset of another counter", (code, last.startswith("FAIL")), (1, True))
 
 
+def held_log(build, config_lines, held, model_held):
+    # Write a log with a track in crossing 100 whose closes the testbench holds back
+    model = msf.Model(build, msf.Config.parse(config_lines))
+    model.start_run(held=model_held)
+    hits = [(100, 0, 0, 100), (100, 0, 1, 101), (100, 1, 0, 101), (100, 1, 1, 102)]
+    intake = model.intake([(x, 2 * p + l, s, 100, 0) for x, p, l, s in hits])
+    alignment = " ".join(f"{word:x}" for word in msf.alignment_frame(build))
+    log = ["R", f"O {held}"]
+    for slot in range(130):
+        if slot == 100:
+            log += [f"H {x} {p} {l} {s:x} 64 0" for x, p, l, s in hits]
+        if model.alignment_slot(slot):
+            log.append(f"F {slot} {alignment}")
+            continue
+        words = model.crossing(slot - msf.LATENCY, intake).words
+        log.append(f"F {slot} " + " ".join(f"{word:x}" for word in words))
+    counters = {msf.COUNTER_NAMES.index("WATCHDOG_RESYNCS"): len(model.watchdog_resyncs)}
+    log += [f"N {counter:x} {counters.get(counter, 0):x}" for counter in range(20)]
+    return log
+
+
+def test_held_checker():
+    os.makedirs(BUILD_DIR, exist_ok=True)
+    build = msf.BUILDS["small"]
+    config_lines = ["B 0 600 fd", "B 0 601 ff", "B 0 602 1", "B 0 603 3"]
+    config_lines += [f"B 0 {offset:x} {value:x}" for offset, value in CUTS.items()]
+    packed = 13421773 | 67108864 << 80
+    config_lines += [f"B 0 {0x10f0 + byte:x} {packed >> (8 * byte) & 0xFF:x}" for byte in range(15)]
+
+    # Expect alignment frames from the resync of the close check
+    margin_lines = config_lines + ["G 8009 2"]
+    log = held_log(build, margin_lines, 100, [100])
+    check("held close passes", run_checker("held", margin_lines, log), (0, "PASS"))
+    unheld = held_log(build, margin_lines, 100, [])
+    code, last = run_checker("held_missing", margin_lines, unheld)
+    check("held close needs its resync", (code, last.startswith("FAIL")), (1, True))
+    bad = [line for line in log if not line.startswith("O ")]
+    code, last = run_checker("held_record", margin_lines, bad)
+    check("checker needs the O record", (code, last.startswith("FAIL")), (1, True))
+
+    # Send the frame of the held crossing without segments before a later resync
+    margin_lines = config_lines + ["G 8009 6"]
+    log = held_log(build, margin_lines, 100, [100])
+    check("held frame passes", run_checker("held_frame", margin_lines, log), (0, "PASS"))
+    index = next(i for i, line in enumerate(log) if line.startswith("F 114 "))
+    words = msf.decode_frame(build, [int(field, 16) for field in log[index].split()[2:]])
+    check("held frame has no segment", (words["count"], words["status"]), (0, 4))
+    bad = list(log)
+    bad[index] = next(line for line in unheld if line.startswith("F 114 "))
+    code, last = run_checker("held_segments", margin_lines, bad)
+    check("checker catches segments of a held crossing", (code, last.startswith("FAIL")), (1, True))
+
+
 def test_vote_upsets():
     check("one upset", msf.vote_upset_counts([(10, 20, 3)]), {20: 1, 9: 1})
     check("two registers of one unit in one cycle",
@@ -467,10 +520,49 @@ def test_resync():
     check("watchdog resync", (model.watchdog_resyncs, model.resyncs), ([166], [166]))
     model.start_run(transfers=[(140, 0, encode(msf.FCMD_RESYNC))], withheld=[135])
     check("no watchdog resync for a discarded crossing", model.watchdog_resyncs, [])
+
+    # Hold every close from one crossing on and let the watchdog resync
+    for margin, resync in ((1, 162), (2, 163), (4, 165), (5, 166), (9, 166), (255, 166)):
+        config.set_global_byte(msf.WATCHDOG, margin)
+        model = msf.Model(build, config)
+        model.start_run(held=[150])
+        check(f"held close, margin {margin}", (model.watchdog_resyncs, model.resyncs),
+              ([resync], [resync]))
+    check("held crossings", [model.held_close(n) for n in (149, 150, 165, 166)],
+          [False, True, True, False])
+    config.set_global_byte(msf.WATCHDOG, 2)
+    model = msf.Model(build, config)
+    model.start_run(transfers=[(153, 0, encode(msf.FCMD_RESYNC))], held=[150])
+    check("no watchdog resync for a discarded held crossing", (model.watchdog_resyncs, model.resyncs),
+          ([], [155]))
+    check("closes resume after a resync", [model.held_close(n) for n in (154, 155)], [True, False])
+    model.start_run(transfers=[(161, 0, encode(msf.FCMD_RESYNC))], held=[150])
+    check("held close and command resync in one crossing",
+          (model.command_resyncs, model.watchdog_resyncs, model.resyncs), ([163], [163], [163]))
+    model.start_run(transfers=[(160, 0, encode(msf.FCMD_RESYNC))], held=[150])
+    check("command resync before the close check", (model.watchdog_resyncs, model.resyncs),
+          ([], [162]))
+    model.start_run(withheld=[140], held=[150])
+    check("withheld fit first", (model.watchdog_resyncs, model.resyncs), ([156], [156]))
+    model.start_run(withheld=[150], held=[145])
+    check("held close first", (model.watchdog_resyncs, model.resyncs), ([158], [158]))
+    model.start_run(withheld=[150], held=[148])
+    check("both in one check", (model.watchdog_resyncs, model.resyncs), ([161], [161]))
+
+    # Leave the candidates of a crossing that never closes uncollected
+    hits = [(150, 2 * layer, 100 + layer, 150, 0) for layer in range(2)]
+    intake = model.intake(hits)
+    model.start_run(held=[150])
+    result = model.crossing(150, intake)
+    check("held crossing", (result.held, result.candidates, result.candidate_overflow,
+                            result.segments, result.status), (True, [], False, [], 2))
+
     config.set_global_byte(msf.WATCHDOG, 0)
     model = msf.Model(build, config)
     model.start_run(withheld=[150])
     check("watchdog off", model.resyncs, [])
+    model.start_run(held=[150])
+    check("watchdog off, held close", model.resyncs, [])
 
     # End a drain by a resync and accept the next apply after the copy
     config.banks[1][:] = config.banks[0]
@@ -527,8 +619,9 @@ def test_registers():
 
 def main():
     for test in (test_crc, test_alignment, test_small_frame, test_clusters, test_lateness,
-                 test_candidates, test_vote_random, test_fit, test_checker, test_vote_upsets, test_epoch,
-                 test_fcmd_decode, test_commands, test_resync, test_registers):
+                 test_candidates, test_vote_random, test_fit, test_checker, test_held_checker,
+                 test_vote_upsets, test_epoch, test_fcmd_decode, test_commands, test_resync,
+                 test_registers):
         print(f"test: {test.__name__}")
         try:
             test()
