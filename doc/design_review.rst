@@ -34,8 +34,7 @@ found in a top-level upset run and changed the close rule of the merge.
      - ``watchdog_burst`` (the burst with the watchdog on, no resync),
        ``watchdog_stall`` (a fit result lost in the framer, exactly one
        watchdog resync), ``watchdog_close`` (every close held back from one
-       crossing, exactly one watchdog resync, whose model check fails
-       because the model does not predict it) and the fast-command unit test
+       crossing, exactly one watchdog resync) and the fast-command unit test
        (detection and hold-off).
    * - DR-2
      - With a 4-bit tag a bank meets the same tag after 1,152 cycles. A sweep

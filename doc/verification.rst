@@ -114,10 +114,21 @@ expects alignment frames in slots 163 to 176. No hits are sent for crossings
 port queue fills. The run is started with ``+merge_deadline_off``, which turns
 off the merge checker's deadline assertion and nothing else. The testbench
 requires exactly one watchdog resync, no command resync, no forced close and
-no queue drop. The model does not read the ``O`` record, so it predicts
-neither this resync nor its alignment frames and still counts the candidate
-overflows of the held crossing at its close, and the model check of this test
-fails.
+no queue drop.
+
+The model reads an ``O`` record of crossing k as k and every later crossing
+before the next resync never closing, so none of them counts a candidate
+overflow. With ``WATCHDOG`` = M above zero the close check finds k open in
+crossing k + 10 + M, and the slot check finds its frame without a fit result in
+crossing k + 15. The first of the two at which k is still live places the
+resync in the crossing after it, so a margin of 5 or more gives k + 16. A frame
+of a held crossing sent before that resync has no segments. The checker
+compares it without the CANDIDATES flag, because the interface specification
+does not say whether a crossing that never closes has its ghosts removed, and
+it only bounds the status of every held crossing after k, because their
+clusters may still wait in the port queues. ``watchdog_close`` runs with M at
+2, so such frames are checked only by the model self-test (``make
+test-model``).
 
 The model commits every ``S`` record into the shadow bank that is current at
 its crossing, and holds one received from the first crossing of an epoch to the

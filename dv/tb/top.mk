@@ -93,7 +93,6 @@ $(foreach run,$(TOP_LOSS_TESTS) $(TOP_EFFICIENCY_TESTS),$(eval $(call TOP_RUN_RU
 # the README's known issues. make test-known runs them and reports each one
 # without failing.
 TOP_KNOWN_FAILING := \
-  large:watchdog_close:1 small:watchdog_close:1 \
   large:upsets:1 small:upsets:1 \
   large:marker_upsets:1 small:marker_upsets:1
 TOP_CI_TESTS := $(filter-out $(TOP_KNOWN_FAILING),$(TOP_TESTS))

@@ -125,14 +125,6 @@ or a weakness found so far. Tests that fail are listed in
 reports them without failing. Nothing here fails CI.
 
 - Top-level runs that fail today (`make test-known`):
-  - `watchdog_close` in both builds: the simulation passes its own checks
-    (one watchdog resync in the crossing the specification gives, alignment
-    frames after it, no forced close or queue drop), but the reference model
-    does not read the `O` record that names the crossing whose close is held
-    back. It therefore predicts neither the watchdog resync nor the 14
-    alignment frames, and in the small build it also counts a candidate
-    overflow of the held crossing, which never closed, so the model check
-    fails.
   - `upsets` in both builds: of each pair of voted registers flipped in one
     cycle, `VOTES_TIMER`, `VOTES_INTAKE`, `VOTES_COLLECTOR`, `VOTES_FITTER`,
     `VOTES_FRAMER`, `VOTES_CONFIG`, `VOTES_FCMD`, `VOTES_I2C` and
@@ -220,6 +212,15 @@ reports them without failing. Nothing here fails CI.
   by forcing the merge's close decision low, and runs with the merge
   checker's deadline assertion turned off (`+merge_deadline_off`), so that
   run does not check the deadline of any crossing.
+- `watchdog_close` runs only with `WATCHDOG` at 2, so its resync comes from
+  the close check before the frame of the held crossing is due. The model's
+  rules for a margin of 4 or more, where that frame is sent without segments
+  and the slot check can place the resync, run only in `make test-model`. The
+  interface specification does not say whether such a frame carries the
+  CANDIDATES flag, so the checker leaves that flag uncompared. The model ends
+  a hold at the next resync, whereas the testbench releases its force only
+  in the crossing of the expected watchdog resync, so a command resync
+  inside a hold would fail the model check.
 - The voter takes one vote cycle in four once its sweep credit reaches its
   limit, so sustained traffic above three clusters in four cycles for more
   than about 250 cycles loses vote capacity. Poisson mean 6 never reaches that
