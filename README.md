@@ -132,11 +132,6 @@ reports them without failing. Nothing here fails CI.
     every register corrected. These units still count cycles. `VOTES_MERGE`,
     `VOTES_VOTER` and `VOTES_COUNTERS` count both, and every frame matches
     the model.
-  - `marker_upsets` in both builds: a crossing whose close marker was dropped
-    for bad parity stays open until its forced close at cycle 90, although
-    the next marker of its port reaches the merge near cycle 77, so
-    `FORCED_CLOSES` counts every dropped marker. Every frame matches the
-    model.
 - Bandwidth limit of the small build: its two ports carry four layers and
   cannot carry every strip within its window at Poisson mean 6, so `make
   loss` fails for the small build. Over 100,000 crossings the front-end
