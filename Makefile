@@ -23,7 +23,15 @@ SIM_OPT ?= -O1
 VERILATOR_TB := --binary --timing --assert -Wno-fatal -Irtl --x-assign unique --x-initial unique \
                 -O2 -CFLAGS $(SIM_OPT) --build-jobs $(JOBS)
 
-.PHONY: all lint lint-verilator lint-slang lint-header elab test test-unit test-model mutants mutants-prove clean
+# Coverage builds, made by make coverage under their own build folder. Each run
+# writes its own data file, named by the shell variables of the run recipes.
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+VERILATOR_TB += --coverage-line --coverage-user
+SIM_COVERAGE = +verilator+coverage+file+$$dir/coverage$$seed.dat
+endif
+
+.PHONY: all lint lint-verilator lint-slang lint-header elab test test-unit test-model coverage mutants mutants-prove clean
 
 all: lint test elab
 
@@ -79,7 +87,7 @@ unit-$(1)-$(2): $(BUILD)/unit/$(1)/$(2)/Vtb
 	    args="$$$$args +vectors=$$$$(ls $$$$dir/vectors_$$$$seed/*.txt)"; \
 	  fi; \
 	  echo "unit: run $(1) $(2) seed $$$$seed"; \
-	  status=0; $$$$dir/Vtb $$$$args > $$$$dir/run_$$$$seed.log 2>&1 || status=$$$$?; \
+	  status=0; $$$$dir/Vtb $$$$args $$(SIM_COVERAGE) > $$$$dir/run_$$$$seed.log 2>&1 || status=$$$$?; \
 	  grep -E '^(PASS|FAIL)' $$$$dir/run_$$$$seed.log | tail -3; \
 	  if [ $$$$status -ne 0 ] || ! grep -q '^PASS' $$$$dir/run_$$$$seed.log || grep -q '^FAIL' $$$$dir/run_$$$$seed.log; then \
 	    echo "FAIL: unit $(1) $(2) seed $$$$seed"; exit 1; \
@@ -110,6 +118,19 @@ include syn/synth.mk
 
 test: test-model test-unit test-top
 	@echo "test: all passed"
+
+# Line, branch and cover-point coverage of the RTL over the runs of make test
+COVERAGE_RUNS := $(words $(foreach unit,$(UNIT_NAMES),$(foreach build,large small,$(UNIT_SEEDS))) $(TOP_CI_TESTS))
+
+coverage:
+	@echo "coverage: build and run under $(BUILD)/coverage"
+	@mkdir -p $(BUILD)/coverage
+	find $(BUILD)/coverage -name 'coverage*.dat' -delete
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory BUILD=$(BUILD)/coverage COVERAGE=1 JOBS=$(JOBS) test-unit test-top; \
+	echo "coverage: builds and runs took $$(( $$(date +%s) - start )) s"
+	$(PYTHON) scripts/coverage.py --dir $(BUILD)/coverage --exclusions dv/coverage/exclusions.tsv \
+	  --runs $(COVERAGE_RUNS) --limit 90
 
 # Planted faults, applied to copies of the RTL, for units whose tests pass
 MUTANT_UNITS := voter collector fitter intake merge hitbuf timer framer counters config fcmd i2c watchdog

@@ -65,7 +65,7 @@ top-$(4): $(BUILD)/top_$(1)/Vtb_top
 	$(PYTHON) dv/tb/msf_config_gen.py --build $(1) --test $(2) --seed $(3) --out $$$$dir/config.txt \
 	  >$$$$dir/config.log 2>&1 || { cat $$$$dir/config.log; echo "FAIL: top $(4) configuration"; exit 1; }; \
 	status=0; $(BUILD)/top_$(1)/Vtb_top +config=$$$$dir/config.txt +log=$$$$dir/run.log +test=$(2) \
-	  +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3) $(5) >$$$$dir/sim.log 2>&1 || status=$$$$?; \
+	  +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3) $(5) $$(SIM_COVERAGE) >$$$$dir/sim.log 2>&1 || status=$$$$?; \
 	if [ $$$$status -ne 0 ] || ! grep -q '^PASS' $$$$dir/sim.log || grep -q '^FAIL' $$$$dir/sim.log; then \
 	  grep -E '^(ERROR|FAIL)|%Error' $$$$dir/sim.log | head -20; echo "FAIL: top $(4) simulation"; exit 1; \
 	fi; \
