@@ -39,7 +39,7 @@ def read_points(path):
 
 
 def read_exclusions(path):
-    exclusions = {}
+    exclusions = []
     with open(path) as table:
         for number, text in enumerate(table, 1):
             text = text.rstrip("\n")
@@ -47,18 +47,26 @@ def read_exclusions(path):
                 continue
             columns = text.split("\t")
             if len(columns) != 4 or not columns[3].strip():
-                fail(f"{path}:{number}: expected file, line, source text and reason")
-            name, line, excerpt, reason = columns
+                fail(f"{path}:{number}: expected file, lines, source text and reason")
+            name, lines, excerpt, reason = columns
             try:
+                first, _, last = lines.partition("-")
+                first, last = int(first), int(last or first)
                 with open(name) as source:
-                    lines = source.read().split("\n")
-                source_line = lines[int(line) - 1]
+                    source_line = source.read().split("\n")[first - 1]
             except (OSError, ValueError, IndexError):
-                fail(f"{path}:{number}: no line {line} in {name}")
+                fail(f"{path}:{number}: no line {lines} in {name}")
             if excerpt.strip() not in source_line:
-                fail(f"{path}:{number}: {name}:{line} no longer holds '{excerpt.strip()}'")
-            exclusions[(name, int(line))] = reason
+                fail(f"{path}:{number}: {name}:{first} no longer holds '{excerpt.strip()}'")
+            exclusions.append((name, first, last, reason))
     return exclusions
+
+
+def find_exclusion(exclusions, name, line):
+    for exclusion in exclusions:
+        if exclusion[0] == name and exclusion[1] <= line <= exclusion[2]:
+            return exclusion
+    return None
 
 
 def line_range(point):
@@ -128,8 +136,9 @@ def main():
             continue
         if not name.startswith(RTL_PREFIX):
             continue
-        if (name, line) in exclusions:
-            used.add((name, line))
+        exclusion = find_exclusion(exclusions, name, line)
+        if exclusion:
+            used.add(exclusion)
             excluded[name] += 1
             continue
         if kind == "line":
@@ -143,10 +152,11 @@ def main():
                 missed.append(f"{name}:{line}: branch {comment}")
         else:
             fail(f"{name}:{line}: point of unknown type {kind}")
-    for name, line in sorted(set(exclusions) - used):
-        fail(f"exclusion {name}:{line} matches no point")
+    for name, first, last, _ in exclusions:
+        if (name, first, last, _) not in used:
+            fail(f"exclusion {name}:{first}-{last} matches no point")
 
-    names = sorted(set(line_counts) | set(branches))
+    names = sorted(set(line_counts) | set(branches) | set(excluded))
     report = [
         "Coverage of the RTL under rtl/ over the runs of make test. Testbench,",
         "checkers and models are not counted.",
