@@ -316,3 +316,36 @@ crossing. The frame header of each crossing must carry its epoch and an EPOCH
 flag exactly when its epoch differs from the previous crossing's. Fits of
 consecutive crossings overlap by ten cycles, so a coefficient read in the
 overlap passes with the bank of either crossing.
+
+Coverage
+--------
+
+``make coverage`` builds every unit testbench and both top-level testbenches a
+second time with Verilator line, branch and user coverage
+(``--coverage-line --coverage-user``) under ``build/coverage`` and repeats the
+runs of ``make test``: both unit seeds in both builds and every top-level run
+of ``TOP_CI_TESTS``. Each run writes its own data file.
+``scripts/coverage.py`` merges them with ``verilator_coverage``, adds up every
+point over its instances, both builds and all runs, and scores the files under
+``rtl/`` only. The testbench, the checkers and the reference model are not
+counted. The target fails when a run fails, a data file is missing, a cover
+point is never hit, or the total of lines or of branches is below 90%.
+
+Verilator places line points on procedural statements and branch points on
+every arm of an ``if``, a ``case`` and a conditional operator, including those
+in continuous assignments. A source line counts as hit when every line point
+that spans it was reached. Code in a generate branch that neither build
+elaborates carries no point and is not counted. You can find every missed
+point in ``build/coverage/missed.txt`` and the annotated sources, with a
+``%`` before each missed line, in ``build/coverage/annotated``.
+
+Exclusions are kept in ``dv/coverage/exclusions.tsv``, one line or range of
+lines per row with the text of its first line and a written reason. A row
+whose text has moved or that holds no point fails the target. Only constant
+functions, which run at elaboration and never in a simulated cycle, are
+excluded today.
+
+The test plan above names no cover points. Its cases are directed tests that
+pass or fail, and none of them counts whether its corner was reached. The
+checkers contain three ``cover property`` statements, whose hit counts the
+target reports, and the testbench has no covergroup.

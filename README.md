@@ -45,7 +45,11 @@ The test command is `.ci/run`. It runs these targets:
 | `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (34 rows, 1 proved equivalent, 3 waived) |
 
 Longer runs are `make loss`, `make efficiency` and `make loss-occupancy`
-(the small build's loss run below the target occupancy). `make synth` synthesizes
+(the small build's loss run below the target occupancy). `make coverage`
+rebuilds the unit and top-level testbenches with line, branch and user
+coverage, repeats the runs of `make test` and reports the RTL's line and
+branch coverage per file, as described in `doc/verification.rst`. It is not
+part of `.ci/run`. `make synth` synthesizes
 the large build on ASAP7 through the OpenROAD flow (`FLOW_HOME` must point at
 it) and writes per-unit cells, flops, macros and the worst setup paths to
 `build/synth/report.txt`, and `make synth-small` does the same for the small
@@ -213,8 +217,8 @@ reports them without failing. Nothing here fails CI.
   upsets in one other unit in the same cycle count once.
 - A cluster dropped after its crossing's frame has left (possible only under
   sustained overload) is counted but flags no frame.
-- Coverage and formal targets are not yet part of the flow, and `make pnr` has
-  not been run.
+- The formal target is not yet part of the flow, `make coverage` is not part
+  of `.ci/run`, and `make pnr` has not been run.
 - The large build holds about 97,000 flops before voting and SECDED check
   bits, against the architecture's estimate of 52,000 for the flop arrays.
 - A CI run takes well over its ten-minute aim, mostly in building the
