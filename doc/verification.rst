@@ -349,3 +349,36 @@ The test plan above names no cover points. Its cases are directed tests that
 pass or fail, and none of them counts whether its corner was reached. The
 checkers contain three ``cover property`` statements, whose hit counts the
 target reports, and the testbench has no covergroup.
+
+The last measurement did not run in full. It ran every unit seed of both builds
+except seed 1 of the large merge unit test, which failed in its coverage build
+(see the README's known issues), and all 30 top-level runs of the small build.
+The large-build top-level testbench was not built with coverage, so none of
+its 29 runs took part. The figures below are from those runs (``make
+coverage``, run target by target).
+
+=========================  ===================  ===================  =====================================
+File                       Lines                Branches             Missed logic
+=========================  ===================  ===================  =====================================
+``msf_config.v``           153 of 153           53 of 54             offset address past the build's
+                                                                     layers or slopes
+``msf_counters.v``         5 of 5               3 of 4               counter saturation
+``msf_framer.v``           51 of 51             47 of 48             cluster arriving as its status slot
+                                                                     starts
+``msf_i2c_target.v``       48 of 48             31 of 32             sample edge after the acknowledge
+                                                                     bit count
+``msf_intake_port.v``      47 of 47             31 of 32             more closed clusters in a cycle than
+                                                                     queue writes
+``msf_voter.v``            39 of 39             22 of 24             sweep credit at its limit, unused
+                                                                     lane of a count group
+``msf_watchdog.v``         16 of 18             7 of 8               lag clamped at zero and at its
+                                                                     maximum
+Other 23 files             484 of 484           328 of 328
+Total                      843 of 845 (99.8%)   522 of 530 (98.5%)
+=========================  ===================  ===================  =====================================
+
+Ten points are excluded, all in constant functions of ``msf_crc16.v``,
+``msf_secded.vh`` and ``msf_rank_engine.v``. The three cover properties were
+all hit: ``vote_stall`` 5,847 times and an offer with its close 14,111 times
+in ``msf_voter_checker``, and a stalled hit port 248 times in
+``msf_top_checker``.

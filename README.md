@@ -217,6 +217,19 @@ reports them without failing. Nothing here fails CI.
   upsets in one other unit in the same cycle count once.
 - A cluster dropped after its crossing's frame has left (possible only under
   sustained overload) is counted but flags no frame.
+- `make coverage` has not been run in full. Over the unit runs and the 30
+  small-build top-level runs it measured 99.8% of RTL lines (843 of 845) and
+  98.5% of branches (522 of 530), with all three cover properties hit. The
+  large-build top-level testbench was not built with coverage, so its 29 runs
+  are missing, and seed 1 of the large merge unit test failed in its coverage
+  build (a cluster dropped on port 2 in its flood part) and gave no data.
+  Building the small top-level testbench with coverage took 49 minutes on a
+  shared machine and its runs 22 minutes, and the unit builds and runs about
+  80 minutes.
+- The test plan names no cover points, so none of its corner cases is counted
+  as reached. Only the checkers' three `cover property` statements are.
+- Verilator counts lines on procedural statements only, so a continuous
+  assignment is measured by the branches of its conditional operators alone.
 - The formal target is not yet part of the flow, `make coverage` is not part
   of `.ci/run`, and `make pnr` has not been run.
 - The large build holds about 97,000 flops before voting and SECDED check
