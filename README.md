@@ -222,10 +222,17 @@ reports them without failing. Nothing here fails CI.
   98.5% of branches (522 of 530), with all three cover properties hit. The
   large-build top-level testbench was not built with coverage, so its 29 runs
   are missing, and seed 1 of the large merge unit test failed in its coverage
-  build (a cluster dropped on port 2 in its flood part) and gave no data.
+  build and gave no data.
   Building the small top-level testbench with coverage took 49 minutes on a
   shared machine and its runs 22 minutes, and the unit builds and runs about
   80 minutes.
+- The large merge unit test, seed 1, fails when built with coverage
+  (`make coverage`) and passes in the plain build. Its random stream differs
+  between the two builds (216 clusters in the flood part of the plain run, 201
+  in the coverage run), and in the coverage run's flood part a cluster of the
+  flooded crossing 72 was dropped on port 2, which is not the flooded port,
+  and the testbench counted it as an error. Whether the merge or the
+  testbench's expectation is at fault was not settled.
 - The test plan names no cover points, so none of its corner cases is counted
   as reached. Only the checkers' three `cover property` statements are.
 - Verilator counts lines on procedural statements only, so a continuous
