@@ -5,6 +5,7 @@ import argparse
 import collections
 import glob
 import os
+import shutil
 import subprocess
 import sys
 
@@ -107,6 +108,7 @@ def main():
     print("coverage: merge")
     subprocess.run(["verilator_coverage", "--write", merged] + files, check=True)
     print(f"coverage: annotate into {annotated}")
+    shutil.rmtree(annotated, ignore_errors=True)
     subprocess.run(
         ["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", merged],
         check=True,
