@@ -417,7 +417,7 @@ The table holds 34 rows: 30 active (15 control and 15 data), three proved
 equivalent and one waived. ``make mutants-prove`` runs the three proofs, and
 a row is marked proved only when its proof passes:
 
-=====  ==========================  =================================================
+=====  ==========================  ==========================================
 Row    Proof                       What is proved
 =====  ==========================  =================================================
 M22    ``dv/mutants/M22.eqy``      eqy, SAT strategy with induction up to depth 5,
@@ -450,3 +450,70 @@ Its resync input is free, which covers the resync that the watchdog feeds
 back to it. Neither miter injects upsets.
 
 M10 in the collector stays waived with the argument in its row.
+=======
+Coverage
+--------
+
+``make coverage`` builds every unit testbench and both top-level testbenches a
+second time with Verilator line, branch and user coverage
+(``--coverage-line --coverage-user``) under ``build/coverage`` and repeats the
+runs of ``make test``: both unit seeds in both builds and every top-level run
+of ``TOP_CI_TESTS``. Each run writes its own data file.
+``scripts/coverage.py`` merges them with ``verilator_coverage``, adds up every
+point over its instances, both builds and all runs, and scores the files under
+``rtl/`` only. The testbench, the checkers and the reference model are not
+counted. The target fails when a run fails, a data file is missing, a cover
+point is never hit, or the total of lines or of branches is below 90%.
+
+Verilator places line points on procedural statements and branch points on
+every arm of an ``if``, a ``case`` and a conditional operator, including those
+in continuous assignments. A source line counts as hit when every line point
+that spans it was reached. Code in a generate branch that neither build
+elaborates carries no point and is not counted. You can find every missed
+point in ``build/coverage/missed.txt`` and the annotated sources, with a
+``%`` before each missed line, in ``build/coverage/annotated``.
+
+Exclusions are kept in ``dv/coverage/exclusions.tsv``, one line or range of
+lines per row with the text of its first line and a written reason. A row
+whose text has moved or that holds no point fails the target. Only constant
+functions, which run at elaboration and never in a simulated cycle, are
+excluded today.
+
+The test plan above names no cover points. Its cases are directed tests that
+pass or fail, and none of them counts whether its corner was reached. The
+checkers contain three ``cover property`` statements, whose hit counts the
+target reports, and the testbench has no covergroup.
+
+The last measurement did not run in full. It ran every unit seed of both builds
+except seed 1 of the large merge unit test, which failed in its coverage build
+(see the README's known issues), and all 30 top-level runs of the small build.
+The large-build top-level testbench was not built with coverage, so none of
+its 29 runs took part. The figures below are from those runs (``make
+coverage``, run target by target).
+
+=========================  ===================  ===================  =====================================
+File                       Lines                Branches             Missed logic
+=========================  ===================  ===================  =====================================
+``msf_config.v``           153 of 153           53 of 54             offset address past the build's
+                                                                     layers or slopes
+``msf_counters.v``         5 of 5               3 of 4               counter saturation
+``msf_framer.v``           51 of 51             47 of 48             cluster arriving as its status slot
+                                                                     starts
+``msf_i2c_target.v``       48 of 48             31 of 32             sample edge after the acknowledge
+                                                                     bit count
+``msf_intake_port.v``      47 of 47             31 of 32             more closed clusters in a cycle than
+                                                                     queue writes
+``msf_voter.v``            39 of 39             22 of 24             sweep credit at its limit, unused
+                                                                     lane of a count group
+``msf_watchdog.v``         16 of 18             7 of 8               lag clamped at zero and at its
+                                                                     maximum
+Other 23 files             484 of 484           328 of 328
+Total                      843 of 845 (99.8%)   522 of 530 (98.5%)
+=========================  ===================  ===================  =====================================
+
+Ten points were excluded in that measurement, all in constant functions of
+``msf_crc16.v``, ``msf_secded.vh`` and ``msf_rank_engine.v``. The function of
+``msf_secded.vh`` has since been removed as unused, and so has its row. The three cover properties were
+all hit: ``vote_stall`` 5,847 times and an offer with its close 14,111 times
+in ``msf_voter_checker``, and a stalled hit port 248 times in
+``msf_top_checker``.

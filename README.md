@@ -48,7 +48,11 @@ Longer runs are `make loss`, `make efficiency` and `make loss-occupancy`
 (the small build's loss run below the target occupancy). `make mutants-prove`
 proves the planted faults marked equivalent with eqy and SymbiYosys (the
 SymbiYosys miters read the RTL with the yosys-slang plugin), and `make
-mutants-check` checks that every planted-fault row is at its line. `make
+mutants-check` checks that every planted-fault row is at its line. `make coverage`
+rebuilds the unit and top-level testbenches with line, branch and user
+coverage, repeats the runs of `make test` and reports the RTL's line and
+branch coverage per file, as described in `doc/verification.rst`. It is not
+part of `.ci/run`. `make
 synth` synthesizes the large build on ASAP7 through the OpenROAD flow
 (`FLOW_HOME` must point at it) and writes per-unit cells, flops, macros and
 the worst setup paths to `build/synth/report.txt`, and `make synth-small` does
@@ -239,8 +243,28 @@ reports them without failing. Nothing here fails CI.
   upsets in one other unit in the same cycle count once.
 - A cluster dropped after its crossing's frame has left (possible only under
   sustained overload) is counted but flags no frame.
-- Coverage and formal targets are not yet part of the flow, and `make pnr` has
-  not been run.
+- `make coverage` has not been run in full. Over the unit runs and the 30
+  small-build top-level runs it measured 99.8% of RTL lines (843 of 845) and
+  98.5% of branches (522 of 530), with all three cover properties hit. The
+  large-build top-level testbench was not built with coverage, so its 29 runs
+  are missing, and seed 1 of the large merge unit test failed in its coverage
+  build and gave no data.
+  Building the small top-level testbench with coverage took 49 minutes on a
+  shared machine and its runs 22 minutes, and the unit builds and runs about
+  80 minutes.
+- The large merge unit test, seed 1, fails when built with coverage
+  (`make coverage`) and passes in the plain build. Its random stream differs
+  between the two builds (216 clusters in the flood part of the plain run, 201
+  in the coverage run), and in the coverage run's flood part a cluster of the
+  flooded crossing 72 was dropped on port 2, which is not the flooded port,
+  and the testbench counted it as an error. Whether the merge or the
+  testbench's expectation is at fault was not settled.
+- The test plan names no cover points, so none of its corner cases is counted
+  as reached. Only the checkers' three `cover property` statements are.
+- Verilator counts lines on procedural statements only, so a continuous
+  assignment is measured by the branches of its conditional operators alone.
+- The formal target is not yet part of the flow, `make coverage` is not part
+  of `.ci/run`, and `make pnr` has not been run.
 - The large build holds about 97,000 flops before voting and SECDED check
   bits, against the architecture's estimate of 52,000 for the flop arrays.
 - A CI run takes well over its ten-minute aim, mostly in building the
