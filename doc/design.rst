@@ -715,11 +715,11 @@ counts are not voted, because each belongs to one crossing and is cleared at
 its start, so an upset there corrupts only that crossing. The overflow report
 is voted, because its crossing chooses the frame that is flagged.
 
-===========================  =====  ==========================================
+============================  =====  ==========================================
 Instance (under ``msf_top``)  Width  Fields, from the most significant end
-===========================  =====  ==========================================
-``u_hitbuf.u_overflow``      9      ``ovf_valid``, ``ovf_seq``
-===========================  =====  ==========================================
+============================  =====  ==========================================
+``u_hitbuf.u_overflow``       9      ``ovf_valid``, ``ovf_seq``
+============================  =====  ==========================================
 
 The fill counts (``u_hitbuf.g_layer[l].fill_reg``) and the centroids
 (``u_hitbuf.g_layer[l].g_slot[j].centroid_mem``) are not checked.

@@ -200,10 +200,10 @@ End-of-window bursts with the watchdog on and   ``watchdog_burst``, both builds
 no resync (DR-1)
 A fit result lost in the framer and exactly     ``watchdog_stall``, both builds
 one watchdog resync, recovery after it (DR-1)
-A crossing without a close by its deadline     ``watchdog_close``, both builds
+A crossing without a close by its deadline      ``watchdog_close``, both builds
 plus the margin, exactly one watchdog
 resync, recovery after it (DR-1)
-A close marker dropped for bad parity, alone,  merge unit test, both builds
+A close marker dropped for bad parity, alone,   merge unit test, both builds
 on one port for two crossings four apart
 under traffic, and with its port idle past
 the deadline (DR-24)
@@ -240,7 +240,7 @@ the second epoch holding both (DR-7)
 Shadow rewrites over I2C at full traffic, a     ``epoch_rewrite``, both builds
 write held through the drain and committed
 after the copy
-Three flops per voted bit after synthesis       ``make synth`` (not yet run on the voted RTL)
+Three flops per voted bit after synthesis       ``make synth``
 2,000 upsets in voted and protected state       ``upsets``, both builds
 Accumulator upsets confined to one crossing     ``accumulator_upsets``, both builds
 Upsets in parity-checked queue and pipeline     ``dr5_upsets``, both builds
