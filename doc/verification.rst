@@ -417,7 +417,7 @@ The table holds 34 rows: 30 active (15 control and 15 data), three proved
 equivalent and one waived. ``make mutants-prove`` runs the three proofs, and
 a row is marked proved only when its proof passes:
 
-=====  ==========================  ==========================================
+=====  ==========================  =================================================
 Row    Proof                       What is proved
 =====  ==========================  =================================================
 M22    ``dv/mutants/M22.eqy``      eqy, SAT strategy with induction up to depth 5,
