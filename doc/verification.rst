@@ -450,7 +450,7 @@ Its resync input is free, which covers the resync that the watchdog feeds
 back to it. Neither miter injects upsets.
 
 M10 in the collector stays waived with the argument in its row.
-=======
+
 Coverage
 --------
 
