@@ -107,6 +107,7 @@ test-model:
 
 -include dv/tb/top.mk
 include syn/synth.mk
+include dv/formal/formal.mk
 
 test: test-model test-unit test-top
 	@echo "test: all passed"

@@ -1,0 +1,8 @@
+# Medway-SF formal proofs
+
+FORMAL_SBY := $(sort $(wildcard dv/formal/*.sby))
+
+.PHONY: formal
+
+formal:
+	$(PYTHON) scripts/formal.py --build $(BUILD)/formal $(FORMAL_SBY)
