@@ -2,6 +2,7 @@
 """Run the SymbiYosys proofs and report each one's result and depth."""
 
 import argparse
+import concurrent.futures
 import pathlib
 import re
 import subprocess
@@ -71,22 +72,33 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", required=True, help="folder for the proof work folders")
     parser.add_argument("--timeout", type=int, default=600, help="seconds per proof task")
+    parser.add_argument("--jobs", type=int, default=1, help="proof tasks run at once")
     parser.add_argument("sby", nargs="+", help=".sby files")
     args = parser.parse_args()
 
     build = pathlib.Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
-    results = []
-    total = time.monotonic()
+    runs = []
     for path in args.sby:
         sby_file = pathlib.Path(path).resolve()
         title = read_title(sby_file)
         for task in read_tasks(sby_file):
+            runs.append((sby_file, task, title))
+
+    # Run the tasks, several at once when asked
+    results = []
+    total = time.monotonic()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for sby_file, task, title in runs:
             label = sby_file.stem + (" " + task if task else "")
             print("formal: run %s (%s)" % (label, title), flush=True)
-            name, status, what, seconds = run_task(sby_file, task, build, args.timeout)
+            futures[pool.submit(run_task, sby_file, task, build, args.timeout)] = title
+        for future in concurrent.futures.as_completed(futures):
+            name, status, what, seconds = future.result()
             print("formal: %s %s, %s, %.0f s" % (name, status, what, seconds), flush=True)
-            results.append((name, status, title, what, seconds))
+            results.append((name, status, futures[future], what, seconds))
+    results.sort()
 
     # Summarize, failing on anything but a pass
     print("formal: summary")

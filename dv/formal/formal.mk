@@ -5,4 +5,4 @@ FORMAL_SBY := $(sort $(wildcard dv/formal/*.sby))
 .PHONY: formal
 
 formal:
-	$(PYTHON) scripts/formal.py --build $(BUILD)/formal $(FORMAL_SBY)
+	$(PYTHON) scripts/formal.py --build $(BUILD)/formal --jobs $(JOBS) $(FORMAL_SBY)
