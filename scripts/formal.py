@@ -62,7 +62,7 @@ def run_task(sby_file, task, build, timeout):
     elif mode == "prove":
         what = "unbounded, k-induction of depth %s" % depth
     elif mode == "bmc":
-        what = "bounded, %s cycles from reset" % depth
+        what = "bounded, depth %s" % depth
     else:
         what = "mode %s, depth %s" % (mode, depth)
     return name, status, what, seconds
