@@ -10,33 +10,33 @@ module formal_framer #(
     parameter LINK_W = 16,
     parameter SEG_W = 48
 ) (
-    input                                  clk,
-    input                                  rst,
-    input  [                         11:0] orbit_length,
-    input  [                         11:0] bcr_value,
-    input                                  bcr_load,
-    input                                  resync_load,
-    input  [                       16*4-1:0] xing_epoch,
-    input  [                         15:0] xing_epoch_first,
-    input                                  s_fit_valid,
-    input  [                          7:0] s_fit_seq,
-    input  [                          2:0] s_fit_count,
-    input  [        NUM_SEGMENTS*SEG_W-1:0] s_fit_segments,
-    input  [                  NUM_PORTS-1:0] late_valid,
-    input  [                NUM_PORTS*8-1:0] late_seq,
-    input                                  queue_drop_valid,
-    input  [                          7:0] queue_drop_seq,
-    input                                  hb_ovf_valid,
-    input  [                          7:0] hb_ovf_seq,
-    input                                  cand_ovf_valid,
-    input  [                          7:0] cand_ovf_seq,
-    input                                  clu_valid,
-    input  [                          7:0] clu_seq,
-    input  [                NUM_PORTS+1:0] table_err_valid,
-    input  [            (NUM_PORTS+2)*8-1:0] table_err_seq,
-    input                                  cal_valid,
-    input  [                          7:0] cal_seq,
-    input  [                          7:0] watch
+    input                          clk,
+    input                          rst,
+    input [                  11:0] orbit_length,
+    input [                  11:0] bcr_value,
+    input                          bcr_load,
+    input                          resync_load,
+    input [              16*4-1:0] xing_epoch,
+    input [                  15:0] xing_epoch_first,
+    input                          s_fit_valid,
+    input [                   7:0] s_fit_seq,
+    input [                   2:0] s_fit_count,
+    input [NUM_SEGMENTS*SEG_W-1:0] s_fit_segments,
+    input [         NUM_PORTS-1:0] late_valid,
+    input [       NUM_PORTS*8-1:0] late_seq,
+    input                          queue_drop_valid,
+    input [                   7:0] queue_drop_seq,
+    input                          hb_ovf_valid,
+    input [                   7:0] hb_ovf_seq,
+    input                          cand_ovf_valid,
+    input [                   7:0] cand_ovf_seq,
+    input                          clu_valid,
+    input [                   7:0] clu_seq,
+    input [         NUM_PORTS+1:0] table_err_valid,
+    input [   (NUM_PORTS+2)*8-1:0] table_err_seq,
+    input                          cal_valid,
+    input [                   7:0] cal_seq,
+    input [                   7:0] watch
 );
 
   localparam LAST_PHASE = 8;
@@ -133,12 +133,9 @@ module formal_framer #(
       assume (u_timer.u_phase.u_copy_a.value_reg <= LAST_PHASE);
       assume (u_timer.u_phase.u_copy_a.value_reg == u_timer.u_phase.u_copy_b.value_reg);
       assume (u_timer.u_phase.u_copy_a.value_reg == u_timer.u_phase.u_copy_c.value_reg);
-      assume (u_timer.u_xing_start.u_copy_a.value_reg ==
-              (u_timer.u_phase.u_copy_a.value_reg == 0));
-      assume (u_timer.u_xing_start.u_copy_b.value_reg ==
-              (u_timer.u_phase.u_copy_a.value_reg == 0));
-      assume (u_timer.u_xing_start.u_copy_c.value_reg ==
-              (u_timer.u_phase.u_copy_a.value_reg == 0));
+      assume (u_timer.u_xing_start.u_copy_a.value_reg == (u_timer.u_phase.u_copy_a.value_reg == 0));
+      assume (u_timer.u_xing_start.u_copy_b.value_reg == (u_timer.u_phase.u_copy_a.value_reg == 0));
+      assume (u_timer.u_xing_start.u_copy_c.value_reg == (u_timer.u_phase.u_copy_a.value_reg == 0));
       assume (u_timer.u_seq.u_copy_a.value_reg == u_timer.u_seq.u_copy_b.value_reg);
       assume (u_timer.u_seq.u_copy_a.value_reg == u_timer.u_seq.u_copy_c.value_reg);
     end
@@ -189,11 +186,9 @@ module formal_framer #(
   reg       slot_align;
   reg       slot_known = 1'b0;
   reg       build_seen = 1'b0;
-
-  // Predict a slot only once the framer has built a frame inside the trace
-  // The alignment count of the framer is known only after a reset or a
-  // resync, because a free start state can hold any count during initialization.
   reg       slot_built = 1'b0;
+
+  // Note the first build and the first slot built inside the trace
 
   always @(posedge clk) begin
     if (rst || phase == LAST_PHASE - 1) begin
@@ -206,6 +201,9 @@ module formal_framer #(
     end
   end
 
+  // Count the alignment slots after a reset or a resync
+  // The framer's own count is known only after one of them, because a free
+  // start state can hold any count during initialization.
   always @(posedge clk) begin
     if (rst) begin
       align_known <= 1'b1;
@@ -226,34 +224,15 @@ module formal_framer #(
     end
   end
 
-  // Keep the words sent in this slot
-  reg [DATA_WORDS*LINK_W-1:0] slot_words;
-
-  always @(posedge clk) begin
-    if (phase < DATA_WORDS) begin
-      slot_words[(DATA_WORDS-1-phase)*LINK_W+:LINK_W] <= m_link_data;
-    end
-  end
-
-  wire [DATA_WORDS*LINK_W-1:0] sent_words;
-
-  genvar word;
-  generate
-    for (word = 0; word < DATA_WORDS; word = word + 1) begin : g_sent
-      assign sent_words[(DATA_WORDS-1-word)*LINK_W+:LINK_W] =
-          (word == phase) ? m_link_data : slot_words[(DATA_WORDS-1-word)*LINK_W+:LINK_W];
-    end
-  endgenerate
-
   // Keep the frame built for the slot and its CRC
   // The CRC is taken from a second copy of the design's CRC unit on the
   // frame register, because a solver cannot show two differently built CRC
   // networks equal in reasonable time. The receiver model checks the CRC
-  // value itself in every top-level test.
+  // value itself in every top-level test, and so does a_frame_crc.
   wire [15:0] frame_crc;
-  reg  [DATA_WORDS*LINK_W-1:0] built_frame;
-  reg  [DATA_WORDS*LINK_W-1:0] slot_frame;
-  reg  [15:0] slot_crc;
+  reg [DATA_WORDS*LINK_W-1:0] built_frame;
+  reg [DATA_WORDS*LINK_W-1:0] slot_frame;
+  reg [15:0] slot_crc;
 
   msf_crc16 #(
       .DATA_W(DATA_WORDS * LINK_W)
@@ -313,9 +292,9 @@ module formal_framer #(
   // The crossing is an input held steady. The proof starts with an empty fit
   // buffer, as after a reset or a resync, and with the crossing at most ten
   // crossings old, so every fit result it receives lies inside the trace.
-  reg [        7:0] watch_last;
-  reg               watch_armed = 1'b0;
-  reg [        2:0] watch_count;
+  reg [7:0] watch_last;
+  reg       watch_armed = 1'b0;
+  reg [2:0] watch_count;
 
   always @(*) begin
     if (!started) begin

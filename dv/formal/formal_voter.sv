@@ -8,19 +8,19 @@ module formal_voter #(
     parameter INIT_CYCLES = 8,
     parameter CHECK_LANE = 0
 ) (
-    input                         clk,
-    input                         rst,
-    input  [                 7:0] seq,
-    input                         s_clu_valid,
-    input  [                 7:0] s_clu_seq,
-    input                         s_clu_bank,
-    input  [$clog2(NUM_LAYERS)-1:0] s_clu_layer,
-    input  [$clog2(NUM_STRIPS)+2:0] s_clu_centroid,
-    input                         s_close_valid,
-    input  [                 7:0] s_close_seq,
-    input  [                 7:0] threshold,
-    input  [                 6:0] watch_seq,
-    input  [$clog2(NUM_BINS)-1:0] watch_bin
+    input                          clk,
+    input                          rst,
+    input [                   7:0] seq,
+    input                          s_clu_valid,
+    input [                   7:0] s_clu_seq,
+    input                          s_clu_bank,
+    input [$clog2(NUM_LAYERS)-1:0] s_clu_layer,
+    input [$clog2(NUM_STRIPS)+2:0] s_clu_centroid,
+    input                          s_close_valid,
+    input [                   7:0] s_close_seq,
+    input [                   7:0] threshold,
+    input [                   6:0] watch_seq,
+    input [  $clog2(NUM_BINS)-1:0] watch_bin
 );
 
   localparam LAYER_W = $clog2(NUM_LAYERS);
@@ -54,15 +54,15 @@ module formal_voter #(
   end
 
   // Take crossing 64 as the first live one, as after a reset
-  wire [7:0] first_live = 8'd64;
+  wire [      7:0] first_live = 8'd64;
 
   // Hold the watched cell steady
-  reg [      6:0] watch_seq_last;
-  reg [BIN_W-1:0] watch_bin_last;
+  reg  [      6:0] watch_seq_last;
+  reg  [BIN_W-1:0] watch_bin_last;
 
   always @(posedge clk) begin
-    watch_seq_last  <= watch_seq;
-    watch_bin_last  <= watch_bin;
+    watch_seq_last <= watch_seq;
+    watch_bin_last <= watch_bin;
   end
 
   always @(*) begin
@@ -94,20 +94,20 @@ module formal_voter #(
     end
   endgenerate
 
-  wire                              vote_stall;
-  wire [NUM_SLOPES-1:0]             m_offer_valid;
-  wire [7:0]                        m_offer_seq;
-  wire [NUM_SLOPES*BIN_W-1:0]       m_offer_bin;
-  wire [NUM_SLOPES*NUM_LAYERS-1:0]  m_offer_mask;
-  wire [NUM_SLOPES*COUNT_W-1:0]     m_offer_count;
-  wire                              m_close_valid;
-  wire [7:0]                        m_close_seq;
-  wire [9:0]                        pipe_parity_count;
-  wire [9:0]                        cell_parity_count;
-  wire                              table_err_valid;
-  wire [7:0]                        table_err_seq;
-  wire [9:0]                        table_err_count;
-  wire [9:0]                        vote_mismatch_count;
+  wire                             vote_stall;
+  wire [           NUM_SLOPES-1:0] m_offer_valid;
+  wire [                      7:0] m_offer_seq;
+  wire [     NUM_SLOPES*BIN_W-1:0] m_offer_bin;
+  wire [NUM_SLOPES*NUM_LAYERS-1:0] m_offer_mask;
+  wire [   NUM_SLOPES*COUNT_W-1:0] m_offer_count;
+  wire                             m_close_valid;
+  wire [                      7:0] m_close_seq;
+  wire [                      9:0] pipe_parity_count;
+  wire [                      9:0] cell_parity_count;
+  wire                             table_err_valid;
+  wire [                      7:0] table_err_seq;
+  wire [                      9:0] table_err_count;
+  wire [                      9:0] vote_mismatch_count;
 
   msf_voter #(
       .NUM_LAYERS(NUM_LAYERS),
@@ -184,13 +184,13 @@ module formal_voter #(
   // A vote is accepted when it leaves the read stage of its lane for the
   // modify stage. The intercept arithmetic that picks its bin is checked in
   // simulation and is not part of this proof.
-  reg  [NUM_SLOPES*NUM_LAYERS-1:0] ref_mask;
-  reg  [   NUM_SLOPES*COUNT_W-1:0] ref_count;
-  reg  [NUM_SLOPES*NUM_LAYERS-1:0] ref_mask_next;
-  reg  [   NUM_SLOPES*COUNT_W-1:0] ref_count_next;
-  wire [           NUM_SLOPES-1:0] ref_hit;
-  wire [   NUM_SLOPES*LAYER_W-1:0] ref_layer;
-  integer slope;
+  reg     [NUM_SLOPES*NUM_LAYERS-1:0] ref_mask;
+  reg     [   NUM_SLOPES*COUNT_W-1:0] ref_count;
+  reg     [NUM_SLOPES*NUM_LAYERS-1:0] ref_mask_next;
+  reg     [   NUM_SLOPES*COUNT_W-1:0] ref_count_next;
+  wire    [           NUM_SLOPES-1:0] ref_hit;
+  wire    [   NUM_SLOPES*LAYER_W-1:0] ref_layer;
+  integer                             slope;
 
   always @(*) begin
     ref_mask_next  = ref_mask;
