@@ -6,7 +6,8 @@ module formal_voter #(
     parameter NUM_SLOPES = 4,
     parameter NUM_BINS = 8,
     parameter INIT_CYCLES = 8,
-    parameter CHECK_LANE = 0
+    parameter CHECK_LANE = 0,
+    parameter FREE_START = 0
 ) (
     input                          clk,
     input                          rst,
@@ -31,10 +32,13 @@ module formal_voter #(
   localparam CODE_W = OFFSET_W + CHECK_W;
   localparam ITEMS = 2 * NUM_LAYERS * NUM_SLOPES;
   localparam COUNT_W = 3;
+  localparam CELL_W = 1 + 4 + COUNT_W + NUM_LAYERS;
 
   // Reset in the first cycle, then run a short initialization
   // Initialization lasts INIT_CYCLES instead of 64 crossings. The voter
-  // clears one word a cycle, so every word is cleared either way.
+  // clears one word a cycle, so every word is cleared either way. With
+  // FREE_START the proof starts after initialization from a free state
+  // instead, so that sweeps can run from the first cycle.
   reg started = 1'b0;
   reg [3:0] init_left;
 
@@ -47,10 +51,10 @@ module formal_voter #(
     end
   end
 
-  wire init_busy = started && init_left != 0;
+  wire init_busy = !FREE_START && started && init_left != 0;
 
   always @(*) begin
-    assume (rst == !started);
+    assume (rst == (!FREE_START && !started));
   end
 
   // Take crossing 64 as the first live one, as after a reset
@@ -164,7 +168,7 @@ module formal_voter #(
   wire [7:0] cluster_step = s_clu_seq - closed;
 
   always @(*) begin
-    if (!started || init_busy) begin
+    if ((!FREE_START && !started) || init_busy) begin
       assume (!s_clu_valid);
       assume (!s_close_valid);
     end
@@ -268,6 +272,22 @@ module formal_voter #(
             u_voter.gen_lane[lane].u_lane.write_addr_reg == watch_bin &&
             u_voter.gen_lane[lane].u_lane.write_bank_reg == watch_seq[2:0];
 
+        // Start a free state with an empty pipeline and no vote of the watched crossing
+        integer word;
+        reg [CELL_W-1:0] start_cell;
+
+        always @(*) begin
+          if (FREE_START && !started) begin
+            assume (!u_voter.gen_lane[lane].u_lane.read_valid_reg);
+            assume (!u_voter.gen_lane[lane].u_lane.modify_valid_reg);
+            assume (!u_voter.gen_lane[lane].u_lane.write_valid_reg);
+            for (word = 0; word < NUM_BINS; word = word + 1) begin
+              start_cell = u_voter.gen_lane[lane].u_lane.u_ram.mem[word][watch_seq[2:0]*CELL_W+:CELL_W];
+              assume ((^start_cell) || start_cell[CELL_W-2-:4] != watch_seq[6:3]);
+            end
+          end
+        end
+
         always @(*) begin
           if (!rst) begin
             assert (modify_is_watch == modify_hit[lane]);
@@ -289,5 +309,21 @@ module formal_voter #(
       end
     end
   endgenerate
+
+  // Start a free state with the merge's view and the reference empty
+  always @(*) begin
+    if (FREE_START && !started) begin
+      assume (closed == u_voter.closed_through_reg);
+      assume (u_voter.u_closed_through.u_copy_a.value_reg ==
+              u_voter.u_closed_through.u_copy_b.value_reg);
+      assume (u_voter.u_closed_through.u_copy_a.value_reg ==
+              u_voter.u_closed_through.u_copy_c.value_reg);
+      assume (!stall_seen);
+      assume (ref_mask == {NUM_SLOPES * NUM_LAYERS{1'b0}});
+      assume (ref_count == {NUM_SLOPES * COUNT_W{1'b0}});
+      assume (modify_hit == {NUM_SLOPES{1'b0}});
+      assume (write_hit == {NUM_SLOPES{1'b0}});
+    end
+  end
 
 endmodule
