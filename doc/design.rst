@@ -843,7 +843,7 @@ crossing.
 With ``resync_load`` high in phase 8 of R - 1 the framer reloads its alignment
 count with 14 and empties the fit buffer. The next frame was already built in
 phase 7, so the word sent in phase 0 of R is taken from the alignment pattern
-directly, and the frames of crossings R to R + 13 are alignment frames. The
+directly, and the frames sent in crossings R to R + 13 are alignment frames. The
 crossing table needs no action, because each entry is cleared when its
 crossing starts.
 

@@ -316,3 +316,120 @@ crossing. The frame header of each crossing must carry its epoch and an EPOCH
 flag exactly when its epoch differs from the previous crossing's. Fits of
 consecutive crossings overlap by ten cycles, so a coefficient read in the
 overlap passes with the bank of either crossing.
+
+Formal
+------
+
+``make formal`` proves three of the block's invariants with SymbiYosys at
+small sizes. Each proof is a wrapper in ``dv/formal`` that instantiates RTL
+units unchanged, drives their inputs freely inside the contract of the unit
+that feeds them, and checks immediate assertions. Yosys reads the sources with
+its built-in slang front end. ``scripts/formal.py`` runs every task of every
+``.sby`` file, ``JOBS`` tasks at a time, and prints the result, the depth and
+the run time of each. A proof that fails, errors or stays undecided fails
+the target. The target is not part of ``.ci/run``.
+
+==============  ================================  ==========================  ===========
+Proof           Units and parameters              Result                      Time
+==============  ================================  ==========================  ===========
+``tmr``         ``msf_tmr_reg``, widths 1, 8      unbounded, 2-induction      1 to 2 s
+                and 13
+``framer``      ``msf_timer`` and ``msf_framer``  bounded, 28 cycles          55 s
+                of the small build
+``voter``       ``msf_voter`` with 4 slopes,      bounded, 16 cycles from     21 to 27 s,
+                8 bins, 2 layers, 32 strips       reset, one task per lane,
+                                                  and 5 cycles from a free
+                                                  state after initialization
+                                                  (lane 0)                    24 s
+==============  ================================  ==========================  ===========
+
+Times are wall-clock seconds per task as printed by ``make formal`` with
+``JOBS=2`` on a shared machine. The whole target took 98 s, and 196 s in an
+earlier run beside a Verilator build.
+
+Voting. From any state in which two of the three copies agree, and with any
+input, every copy holds the next value one cycle later: the reset value in
+reset, ``d`` when loading, otherwise the vote of the copies. In every state
+``q`` is the bitwise vote and ``mismatch`` is high exactly when the copies
+differ. The start state is free, so the proof covers one step from every such
+state, and 2-induction extends it to every later cycle.
+
+One frame per crossing. The timer and the framer start from a free state in
+which only the timer's phase is in range and its copies agree. The fast
+commands act only in phase 8, fit results arrive inside the fitter's
+budget, and the fit buffer starts empty, as after a reset or a resync. The proof checks, for every trace of 28 cycles:
+
+* the phase counts 0 to 8, ``xing_start`` is high exactly in phase 0 and the
+  sequence number steps once per crossing;
+* the frame register holds in phase 8 the frame assembled in phase 7;
+* every slot whose frame was built inside the trace carries nine alignment
+  words, or the words 0 to 7 of that frame, with the header in phase 0, and
+  in phase 8 the CRC of that frame;
+* the slots that follow a reset or a resync are alignment slots, as far as the
+  bound reaches;
+* the frame built for a crossing carries the segment count of the last fit
+  result of that crossing, and zero when none arrived.
+
+The CRC in phase 8 is compared with a second copy of ``msf_crc16`` on the
+frame register, because a solver cannot show two CRC networks of different
+structure equal in reasonable time. The CRC value itself is checked by the
+receiver model and by ``a_frame_crc`` in every top-level test. The full
+alignment sequence after reset (78 slots) and the first live slot after a
+resync lie beyond the bound.
+
+Hough cell. The voter runs through a reset and an initialization of 8 cycles
+(instead of 64 crossings, which clears the same 8 words), then takes
+clusters under the merge contract: closes in order, clusters of the 8
+crossings after the last close, none in a stalled cycle and none with its own
+close. One cell of each lane, chosen by the solver as a 7-bit crossing and a
+bin, is followed. A vote counts as accepted when it leaves the read stage
+for the modify stage. The reference holds the layer mask and the count,
+saturating at 7, of the accepted votes of that crossing on that cell. The
+proof checks that every vote of the cell reaches the modify stage and no
+other vote does, that the cell it reads equals the reference before the vote,
+and that the cell it writes equals the reference after it. Each lane is its
+own task, because checking one lane leaves the RAM of the others outside the
+proof.
+
+The bound of 16 cycles leaves 5 cluster cycles after initialization whose
+reads fall inside it, enough for votes on one cell at distances one to three
+and votes of two crossings on one word, but not for a count to saturate or
+for a sweep before a vote, because the sweep credit starts at zero after
+initialization. A fifth task (``start0``) therefore starts lane 0 after
+initialization from a free state: every RAM word, the sweep credit and
+address and the voted registers are free, the lane pipeline is empty and no
+cell holds a live vote of the watched crossing. Its bound of 5 cycles covers
+a sweep followed by votes on its word at distances one and two. The solver
+time grows about threefold per cycle past these depths. The proof fixes the
+offsets (-48 to 80 eighth-strips by item) and the first live crossing (64),
+runs without resync, and leaves the intercept arithmetic, the offset decoding
+and saturation to simulation.
+
+The no-mixing invariant for configuration epochs has no formal proof. It is
+checked by the epoch checker in every top-level test.
+
+Every property also runs as a concurrent assertion in Verilator:
+
+==============  ====================================  ==================================
+Proof           Checker and assertions                Run in
+==============  ====================================  ==================================
+``tmr``         ``msf_tmr_checker``: ``a_vote``,      every top-level test
+                ``a_mismatch``, ``a_corrected``
+``framer``      ``msf_timer_checker``:                every top-level test
+                ``a_phase_step``, ``a_phase_wrap``,
+                ``a_xing_start``, ``a_seq_step``.
+                ``msf_framer_checker``:
+                ``a_align_slot``, ``a_frame_crc``,
+                ``a_frame_fit``, ``a_missing_empty``
+``voter``       ``msf_voter_cell_checker``:           voter unit test, both builds
+                ``a_vote_reaches_cell``,
+                ``a_no_other_vote``, ``a_cell_read``
+==============  ====================================  ==================================
+
+The cell checker computes each vote's bin from the lane's decoded offset
+with its own arithmetic and keeps every cell of its lane. It treats a cell
+not voted for 64 crossings as belonging to a new crossing. After a resync or
+a parity failure it stops checking the cells of the crossings in progress,
+because the votes dropped then are not in the cells, and checks later
+crossings from empty cells. It is listed only in the voter unit testbench's
+file list, so the top-level tests do not run it.

@@ -38,28 +38,28 @@ module msf_voter_cell_checker #(
   localparam integer STALE_CYCLES = 64 * 9;
 
   // Reference cells: tag, layer mask, count, known, last vote cycle
-  logic [           3:0] ref_tag   [NUM_BANKS][NUM_BINS];
-  logic [NUM_LAYERS-1:0] ref_mask  [NUM_BANKS][NUM_BINS];
-  logic [           2:0] ref_count [NUM_BANKS][NUM_BINS];
-  logic                  ref_known [NUM_BANKS][NUM_BINS];
-  longint                ref_time  [NUM_BANKS][NUM_BINS];
-  logic                  ref_used  [NUM_BANKS][NUM_BINS];
-  longint                cycle;
+  logic        [           3:0] ref_tag     [NUM_BANKS] [NUM_BINS];
+  logic        [NUM_LAYERS-1:0] ref_mask    [NUM_BANKS] [NUM_BINS];
+  logic        [           2:0] ref_count   [NUM_BANKS] [NUM_BINS];
+  logic                         ref_known   [NUM_BANKS] [NUM_BINS];
+  longint                       ref_time    [NUM_BANKS] [NUM_BINS];
+  logic                         ref_used    [NUM_BANKS] [NUM_BINS];
+  longint                       cycle;
 
   // Votes on their way to the modify stage, with the cell each must read
-  logic [           2:0] stage_valid;
-  logic [           2:0] stage_check;
-  logic [     BIN_W-1:0] stage_bin   [3];
-  logic [           2:0] stage_bank  [3];
-  logic [           3:0] stage_tag   [3];
-  logic [NUM_LAYERS-1:0] stage_mask  [3];
-  logic [           2:0] stage_count [3];
-  int                    quiet;
+  logic        [           2:0] stage_valid;
+  logic        [           2:0] stage_check;
+  logic        [     BIN_W-1:0] stage_bin   [        3];
+  logic        [           2:0] stage_bank  [        3];
+  logic        [           3:0] stage_tag   [        3];
+  logic        [NUM_LAYERS-1:0] stage_mask  [        3];
+  logic        [           2:0] stage_count [        3];
+  int                           quiet;
 
   // Compute the intercept bin from the lane's own offset
-  logic signed [DIFF_W-1:0] difference;
-  logic                     in_range;
-  logic [        BIN_W-1:0] bin;
+  logic signed [    DIFF_W-1:0] difference;
+  logic                         in_range;
+  logic        [     BIN_W-1:0] bin;
 
   always_comb begin
     difference = $signed({3'b000, op_centroid}) - $signed({{3{offset[OFFSET_W-1]}}, offset});
@@ -67,8 +67,7 @@ module msf_voter_cell_checker #(
     bin = difference[5+:BIN_W];
   end
 
-  wire upset = (pipe_errors != 2'd0) ||
-      (modify_valid && modify_kind == 2'd0 && !modify_cell_good);
+  wire upset = (pipe_errors != 2'd0) || (modify_valid && modify_kind == 2'd0 && !modify_cell_good);
 
   // Update the reference at issue and carry the expected cell
   always_ff @(posedge clk) begin
@@ -105,17 +104,17 @@ module msf_voter_cell_checker #(
           end
         end
         ref_used[op_acc_bank][bin] <= 1'b1;
-        ref_tag[op_acc_bank][bin] <= op_tag;
+        ref_tag[op_acc_bank][bin]  <= op_tag;
         ref_time[op_acc_bank][bin] <= cycle;
       end
 
       // A resync drops the vote in the read stage
       stage_valid[1] <= stage_valid[0] && !flush;
       stage_check[1] <= stage_check[0] && !flush;
-      stage_bin[1] <= stage_bin[0];
-      stage_bank[1] <= stage_bank[0];
-      stage_tag[1] <= stage_tag[0];
-      stage_mask[1] <= stage_mask[0];
+      stage_bin[1]   <= stage_bin[0];
+      stage_bank[1]  <= stage_bank[0];
+      stage_tag[1]   <= stage_tag[0];
+      stage_mask[1]  <= stage_mask[0];
       stage_count[1] <= stage_count[0];
 
       // Forget the cells in progress after a resync or an upset
@@ -139,8 +138,13 @@ module msf_voter_cell_checker #(
   assert property (@(posedge clk) disable iff (rst || upset || quiet != 0)
       stage_valid[1] |-> modify_vote && modify_addr == stage_bin[1] &&
           modify_bank == stage_bank[1] && modify_tag == stage_tag[1])
-  else $error("voter cell: vote for bin %0d bank %0d tag %0d not in the modify stage",
-              stage_bin[1], stage_bank[1], stage_tag[1]);
+  else
+    $error(
+        "voter cell: vote for bin %0d bank %0d tag %0d not in the modify stage",
+        stage_bin[1],
+        stage_bank[1],
+        stage_tag[1]
+    );
 
   a_no_other_vote :
   assert property (@(posedge clk) disable iff (rst || upset || quiet != 0)
@@ -151,8 +155,16 @@ module msf_voter_cell_checker #(
   a_cell_read :
   assert property (@(posedge clk) disable iff (rst || upset)
       stage_check[1] |-> old_mask == stage_mask[1] && old_count == stage_count[1])
-  else $error("voter cell: bin %0d bank %0d read mask %h count %0d, expected mask %h count %0d",
-              stage_bin[1], stage_bank[1], old_mask, old_count, stage_mask[1], stage_count[1]);
+  else
+    $error(
+        "voter cell: bin %0d bank %0d read mask %h count %0d, expected mask %h count %0d",
+        stage_bin[1],
+        stage_bank[1],
+        old_mask,
+        old_count,
+        stage_mask[1],
+        stage_count[1]
+    );
 
 endmodule
 

@@ -45,11 +45,12 @@ The test command is `.ci/run`. It runs these targets:
 | `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (34 rows, 1 proved equivalent, 3 waived) |
 
 Longer runs are `make loss`, `make efficiency` and `make loss-occupancy`
-(the small build's loss run below the target occupancy). `make synth` synthesizes
-the large build on ASAP7 through the OpenROAD flow (`FLOW_HOME` must point at
-it) and writes per-unit cells, flops, macros and the worst setup paths to
-`build/synth/report.txt`, and `make synth-small` does the same for the small
-build.
+(the small build's loss run below the target occupancy). `make formal` runs
+the SymbiYosys proofs in `dv/formal` and is not part of `.ci/run`. `make
+synth` synthesizes the large build on ASAP7 through the OpenROAD flow
+(`FLOW_HOME` must point at it) and writes per-unit cells, flops, macros and
+the worst setup paths to `build/synth/report.txt`, and `make synth-small` does
+the same for the small build.
 
 ## Features
 
@@ -107,6 +108,7 @@ Figures come from the make targets named in each row, on the builds named.
 | Efficiency, small build | at least 98% | 99.36% (9,936 of 10,000 tracks) | `make efficiency` |
 | Fit accuracy | within 1 LSB of NumPy | worst 0.525 LSB slope, 0.500 LSB intercept over 88,072 segments of both builds | `make efficiency`, `make loss` |
 | Frames against the reference model | bit for bit | every frame of every top-level run in `make test` matches | `make test` |
+| Formal proofs | the four invariants at 4 slopes by 8 intercepts | voted register corrects one upset copy in a cycle, unbounded (widths 1, 8, 13); one whole frame per crossing slot with its crossing's segment count, bounded to 28 cycles (small build); every Hough cell read equals the accepted votes of its crossing, bounded to 16 cycles from reset for each of 4 lanes (8 bins) and to 5 cycles from a free state for lane 0; no proof of the epoch invariant; 98 s with `JOBS=2` | `make formal` |
 | Synthesis, large build (before voting and SECDED) | 360 MHz on ASAP7 | 826,556 cells, 96,812 flops, 136 macros, worst setup slack +1,142 ps at the slow corner before placement, 0 of 107,692 endpoints failing | `make synth` |
 
 The loss and efficiency measures are defined in `doc/verification.rst`.
@@ -213,8 +215,18 @@ reports them without failing. Nothing here fails CI.
   upsets in one other unit in the same cycle count once.
 - A cluster dropped after its crossing's frame has left (possible only under
   sustained overload) is counted but flags no frame.
-- Coverage and formal targets are not yet part of the flow, and `make pnr` has
-  not been run.
+- The coverage target is not yet part of the flow, `make formal` is not run
+  by `.ci/run`, and `make pnr` has not been run.
+- The formal proofs of the framer (28 cycles) and of the Hough cells (16
+  cycles from reset, one lane a task, and 5 cycles from a free state) are
+  bounded. The cell proof runs without resync,
+  with fixed offsets, and its bound ends before a count can saturate. The
+  framer proof compares the CRC word with a second copy of the design's CRC
+  unit. The epoch invariant has no formal proof. The concurrent cell checker
+  (`msf_voter_cell_checker`) runs only in the voter unit test.
+- The framer's word select reads past the nine frame words for phase values 9
+  to 15, which the timer never produces. The formal runs replace the X that
+  this gives with a free value.
 - The large build holds about 97,000 flops before voting and SECDED check
   bits, against the architecture's estimate of 52,000 for the flop arrays.
 - A CI run takes well over its ten-minute aim, mostly in building the
