@@ -48,6 +48,8 @@ def run_task(sby_file, task, build, timeout):
                        stderr=subprocess.STDOUT, timeout=timeout, check=False)
     except subprocess.TimeoutExpired:
         return name, "TIMEOUT", "no result within %d s" % timeout, time.monotonic() - start
+    except OSError as error:
+        return name, "ERROR", "sby did not start: %s" % error, time.monotonic() - start
     seconds = time.monotonic() - start
 
     # Take the verdict from the status file and the depth from the expanded config
