@@ -408,7 +408,11 @@ and saturation to simulation.
 The no-mixing invariant for configuration epochs has no formal proof. It is
 checked by the epoch checker in every top-level test.
 
-Every property also runs as a concurrent assertion in Verilator:
+The properties also run as concurrent assertions in Verilator, listed
+below. Three have no concurrent form: the framer's checks that the frame
+register holds the frame assembled in phase 7 and that the slots after a
+resync are alignment slots, and the cell proof's check of the written cell,
+which follows from the read and the vote.
 
 ==============  ====================================  ==================================
 Proof           Checker and assertions                Run in
@@ -419,8 +423,9 @@ Proof           Checker and assertions                Run in
                 ``a_phase_step``, ``a_phase_wrap``,
                 ``a_xing_start``, ``a_seq_step``.
                 ``msf_framer_checker``:
-                ``a_align_slot``, ``a_frame_crc``,
-                ``a_frame_fit``, ``a_missing_empty``
+                ``a_init_align``, ``a_align_slot``,
+                ``a_frame_crc``, ``a_frame_fit``,
+                ``a_missing_empty``
 ``voter``       ``msf_voter_cell_checker``:           voter unit test, both builds
                 ``a_vote_reaches_cell``,
                 ``a_no_other_vote``, ``a_cell_read``
@@ -433,3 +438,17 @@ a parity failure it stops checking the cells of the crossings in progress,
 because the votes dropped then are not in the cells, and checks later
 crossings from empty cells. It is listed only in the voter unit testbench's
 file list, so the top-level tests do not run it.
+
+The framer assertions above were run in every small-build test of ``make
+test`` and in nine large-build tests (``random``, ``resync``,
+``watchdog_stall``, ``reset_mid``, ``upsets``, ``epoch_double``,
+``calibration``, ``flood`` and ``accumulator_upsets``), all passing. The
+other large-build tests were not run with them. The cell checker was run in
+the voter unit test of both builds, seeds 1 and 2.
+
+Each proof and the cell checker were also run once against a planted fault
+in a copy of the RTL, and each failed as it should: the voted register
+writing back copy a instead of the vote (``tmr``), the framer taking the
+segment count from the wrong fit entry (``framer``), and the voter lane
+without forwarding from the held word (``voter`` and the cell checker in the
+small-build voter unit test).
