@@ -439,12 +439,10 @@ because the votes dropped then are not in the cells, and checks later
 crossings from empty cells. It is listed only in the voter unit testbench's
 file list, so the top-level tests do not run it.
 
-The framer assertions above were run in every small-build test of ``make
-test`` and in nine large-build tests (``random``, ``resync``,
-``watchdog_stall``, ``reset_mid``, ``upsets``, ``epoch_double``,
-``calibration``, ``flood`` and ``accumulator_upsets``), all passing. The
-other large-build tests were not run with them. The cell checker was run in
-the voter unit test of both builds, seeds 1 and 2.
+The framer assertions above were run in every top-level test of ``make
+test`` in both builds, all passing. The known failing large-build
+``dr5_upsets`` was not run with them. The cell checker was run in the voter
+unit test of both builds, seeds 1 and 2.
 
 Each proof and the cell checker were also run once against a planted fault
 in a copy of the RTL, and each failed as it should: the voted register
