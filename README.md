@@ -52,9 +52,9 @@ mutants-check` checks that every planted-fault row is at its line. `make coverag
 rebuilds the unit and top-level testbenches with line, branch and user
 coverage, repeats the runs of `make test` and reports the RTL's line and
 branch coverage per file, as described in `doc/verification.rst`. It is not
-part of `.ci/run`. `make
-synth` synthesizes the large build on ASAP7 through the OpenROAD flow
-(`FLOW_HOME` must point at it) and writes per-unit cells, flops, macros and
+part of `.ci/run`. `make formal` runs the SymbiYosys proofs in `dv/formal`
+and is not part of `.ci/run` either. `make synth` synthesizes the large
+build on ASAP7 through the OpenROAD flow (`FLOW_HOME` must point at it) and writes per-unit cells, flops, macros and
 the worst setup paths to `build/synth/report.txt`, and `make synth-small` does
 the same for the small build.
 
@@ -114,8 +114,8 @@ Figures come from the make targets named in each row, on the builds named.
 | Efficiency, small build | at least 98% | 99.36% (9,936 of 10,000 tracks) | `make efficiency` |
 | Fit accuracy | within 1 LSB of NumPy | worst 0.525 LSB slope, 0.500 LSB intercept over 88,072 segments of both builds | `make efficiency`, `make loss` |
 | Frames against the reference model | bit for bit | every frame of every top-level run in `make test` matches | `make test` |
+| Formal proofs | the four invariants at 4 slopes by 8 intercepts | voted register corrects one upset copy in a cycle, unbounded (widths 1, 8, 13); one whole frame per crossing slot with its crossing's segment count, bounded to 28 cycles (small build); every Hough cell read equals the accepted votes of its crossing, bounded to 16 cycles from reset for each of 4 lanes (8 bins) and to 5 cycles from a free state for lane 0; no proof of the epoch invariant; 98 s with `JOBS=2` | `make formal` |
 | Synthesis, large build (voted, SECDED-protected RTL, before the last protection changes) | 360 MHz on ASAP7 | 1,075,676 cells, 117,050 flops, 136 macros, worst setup slack +625 ps at the slow corner before placement, 0 of 127,576 endpoints failing, three flops for each of 2,566 voted bits | `make synth` |
-
 The loss and efficiency measures are defined in `doc/verification.rst`.
 Because `make loss` stops at the failed simulation of the small build, the
 reference model's figures for that run (late hits, frames and fit) were
@@ -263,9 +263,20 @@ reports them without failing. Nothing here fails CI.
   as reached. Only the checkers' three `cover property` statements are.
 - Verilator counts lines on procedural statements only, so a continuous
   assignment is measured by the branches of its conditional operators alone.
-- The formal target is not yet part of the flow, `make coverage` is not part
-  of `.ci/run`, and `make pnr` has not been run.
-- The large build holds about 97,000 flops before voting and SECDED check
-  bits, against the architecture's estimate of 52,000 for the flop arrays.
+- `make formal` and `make coverage` are not run by `.ci/run`, and `make pnr`
+  has not been run.
+- The formal proofs of the framer (28 cycles) and of the Hough cells (16
+  cycles from reset, one lane a task, and 5 cycles from a free state) are
+  bounded. The cell proof runs without resync,
+  with fixed offsets, and its bound ends before a count can saturate. The
+  framer proof compares the CRC word with a second copy of the design's CRC
+  unit. The epoch invariant has no formal proof. The concurrent cell checker
+  (`msf_voter_cell_checker`) runs only in the voter unit test.
+- The framer's word select reads past the nine frame words for phase values 9
+  to 15, which the timer never produces. The formal runs replace the X that
+  this gives with a free value.
+- The large build holds 117,050 flops (`make synth`, table in `doc/design.rst`),
+  against the architecture's estimate of 52,000 for the flop arrays, which
+  make up about 54,000 of them.
 - A CI run takes well over its ten-minute aim, mostly in building the
   top-level testbenches.
