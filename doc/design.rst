@@ -98,29 +98,30 @@ R, clears the live bit of every history entry it keeps and pushes crossing R
 as live. A ``resync_load`` during initialization is ignored, because it would
 move the first live crossing before crossing 64.
 
-=================  ===  ====  ====================================================
-Signal             Dir  W     Meaning
-=================  ===  ====  ====================================================
-``orbit_length``   in   12    from ``msf_config``
-``bcr_value``      in   12    from ``msf_config``
-``bcr_load``       in   1     high in phase 8: next crossing loads ``bcr_value``
-                              and increments the BCR count
-``resync_load``    in   1     high in phase 8: a resync acts next crossing
-``phase``          out  4     0 to 8
-``xing_start``     out  1     high in phase 0
-``seq``            out  8     current crossing
-``bcid``           out  12    BCID of the current crossing
-``bcr_count``      out  3     BCR count of the current crossing
-``init_busy``      out  1     high in crossings 0 to 63 after reset
-``first_live``     out  8     first crossing whose hits count (64 after reset)
-``history``        out  128   entry i (``[16*i +: 16]``) is crossing seq - i:
-                              ``{live, bcr_count[2:0], bcid[11:0]}``, live
-                              set for crossings from ``first_live`` on
-``vote_mismatch``  out  1     register, to ``VOTES_TIMER``
-=================  ===  ====  ====================================================
+=======================  ===  ====  ====================================================
+Signal                   Dir  W     Meaning
+=======================  ===  ====  ====================================================
+``orbit_length``         in   12    from ``msf_config``
+``bcr_value``            in   12    from ``msf_config``
+``bcr_load``             in   1     high in phase 8: next crossing loads ``bcr_value``
+                                    and increments the BCR count
+``resync_load``          in   1     high in phase 8: a resync acts next crossing
+``phase``                out  4     0 to 8
+``xing_start``           out  1     high in phase 0
+``seq``                  out  8     current crossing
+``bcid``                 out  12    BCID of the current crossing
+``bcr_count``            out  3     BCR count of the current crossing
+``init_busy``            out  1     high in crossings 0 to 63 after reset
+``first_live``           out  8     first crossing whose hits count (64 after reset)
+``history``              out  128   entry i (``[16*i +: 16]``) is crossing seq - i:
+                                    ``{live, bcr_count[2:0], bcid[11:0]}``, live
+                                    set for crossings from ``first_live`` on
+``vote_mismatch_count``  out  4     register, voted registers corrected, to
+                                    ``VOTES_TIMER``
+=======================  ===  ====  ====================================================
 
 Every register of the timer is voted, except the registered
-``vote_mismatch`` report.
+``vote_mismatch_count`` report.
 
 =============================  =====  ==============================================
 Instance (under ``msf_top``)   Width  Fields
@@ -222,7 +223,8 @@ Signal                     Dir  W                      Meaning
 ``ecc_corrected``          out  3                      words the scrub wrote back corrected, to
                                                        ``ECC_CORRECTED``
 ``ecc_uncorrectable``      out  1                      the scrub found a double error
-``vote_mismatch``          out  1                      registered OR of the voted registers
+``vote_mismatch_count``    out  5                      register, voted registers corrected, to
+                                                       ``VOTES_CONFIG``
 =========================  ===  =====================  ==============================================
 
 Backdoor names. Tests that load tables without the register bus deposit into
@@ -305,27 +307,29 @@ counts while the state is not ``IDLE``. At 360,000 it returns the target to
 ``timeout_valid`` for one cycle. While ``init_busy`` is high every register
 of the target except ``u_strap`` is held at its reset value.
 
-=====================  ===  ==  ===================================================
-Signal                 Dir  W   Meaning
-=====================  ===  ==  ===================================================
-``init_busy``          in   1   from the timer, holds the target idle
-``i2c_scl``            in   1   pin
-``i2c_sda``            in   1   pin
-``i2c_sda_oe``         out  1   pin, voted register
-``i2c_addr``           in   7   strap pins, synchronized and captured into
-                                ``u_strap``
-``reg_wr_valid``       out  1   byte write to ``msf_config``
-``reg_rd_valid``       out  1   byte read request
-``reg_addr``           out  16  register address
-``reg_wr_data``        out  8   write data
-``reg_rd_data``        in   8   read data
-``reg_rd_done``        in   1   read data valid
-``timeout_valid``      out  1   counts ``I2C_TIMEOUTS``
-``vote_mismatch``      out  1   register, to ``VOTES_I2C``
-=====================  ===  ==  ===================================================
+=======================  ===  ==  ===================================================
+Signal                   Dir  W   Meaning
+=======================  ===  ==  ===================================================
+``init_busy``            in   1   from the timer, holds the target idle
+``i2c_scl``              in   1   pin
+``i2c_sda``              in   1   pin
+``i2c_sda_oe``           out  1   pin, voted register
+``i2c_addr``             in   7   strap pins, synchronized and captured into
+                                  ``u_strap``
+``reg_wr_valid``         out  1   byte write to ``msf_config``
+``reg_rd_valid``         out  1   byte read request
+``reg_addr``             out  16  register address
+``reg_wr_data``          out  8   write data
+``reg_rd_data``          in   8   read data
+``reg_rd_done``          in   1   read data valid
+``timeout_valid``        out  1   counts ``I2C_TIMEOUTS``
+``vote_mismatch_count``  out  4   register, voted registers corrected, to
+                                  ``VOTES_I2C``
+=======================  ===  ==  ===================================================
 
 Every register of the target is voted except the synchronizer stages of SCL,
-SDA and the straps, the strap compare stage and the ``vote_mismatch`` report.
+SDA and the straps, the strap compare stage and the ``vote_mismatch_count``
+report.
 An upset in an SCL or SDA stage is a one-cycle pulse, which the filter removes,
 and one in a strap stage is never loaded. The voted registers are these.
 
@@ -383,34 +387,35 @@ Bits                                 Field
 ``[CENT_W+11]``                      parity: XOR of marker, sequence and bank
 ===================================  ============================================
 
-=====================  ===  ==============  ==========================================
-Signal                 Dir  W               Meaning
-=====================  ===  ==============  ==========================================
-``s_hit_*``            —    —               the port's slice of the top-level bus
-``phase``              in   4               timer
-``xing_start``         in   1               timer
-``seq``                in   8               timer
-``init_busy``          in   1               timer
-``first_live``         in   8               timer
-``history``            in   128             timer
-``xing_bank``          in   16              config
-``cluster_width``      in   2 x 4           config
-``mask_rd_bank``       out  1               mask read request
-``mask_rd_layer``      out  LAYER_W         global layer
-``mask_rd_strip``      out  STRIP_W
-``mask_rd_bit``        in   1               one cycle after the request
-``head_valid``         out  1               queue not empty
-``head_entry``         out  ENTRY_W         entry at the head
-``head_pop``           in   1               removes the head
-``late_valid``         out  1               a hit dropped at lateness 7
-``late_seq``           out  8               its crossing
-``oow_valid``          out  1               a hit dropped as out of window
-``resync_load``        in   1               phase 8 of R - 1
-``mask_rd_err``        in   1               with ``mask_rd_bit``
-``table_err_valid``    out  1               register
-``table_err_seq``      out  8               crossing of the hit
-``vote_mismatch``      out  1               register, to ``VOTES_INTAKE``
-=====================  ===  ==============  ==========================================
+=======================  ===  ==============  ==========================================
+Signal                   Dir  W               Meaning
+=======================  ===  ==============  ==========================================
+``s_hit_*``              —    —               the port's slice of the top-level bus
+``phase``                in   4               timer
+``xing_start``           in   1               timer
+``seq``                  in   8               timer
+``init_busy``            in   1               timer
+``first_live``           in   8               timer
+``history``              in   128             timer
+``xing_bank``            in   16              config
+``cluster_width``        in   2 x 4           config
+``mask_rd_bank``         out  1               mask read request
+``mask_rd_layer``        out  LAYER_W         global layer
+``mask_rd_strip``        out  STRIP_W
+``mask_rd_bit``          in   1               one cycle after the request
+``head_valid``           out  1               queue not empty
+``head_entry``           out  ENTRY_W         entry at the head
+``head_pop``             in   1               removes the head
+``late_valid``           out  1               a hit dropped at lateness 7
+``late_seq``             out  8               its crossing
+``oow_valid``            out  1               a hit dropped as out of window
+``resync_load``          in   1               phase 8 of R - 1
+``mask_rd_err``          in   1               with ``mask_rd_bit``
+``table_err_valid``      out  1               register
+``table_err_seq``        out  8               crossing of the hit
+``vote_mismatch_count``  out  4               register, voted registers corrected, added
+                                              over the ports into ``VOTES_INTAKE``
+=======================  ===  ==============  ==========================================
 
 The queue's marker, sequence and bank fields carry the entry parity above.
 The close of a crossing is voted in the capture, request and cluster stages,
@@ -580,7 +585,11 @@ The control registers, the crossing and close pipelines beside the lanes, the
 open tags, the table-error report and each lane's offer valid bit are voted.
 The threshold carried beside the lanes (``u_voter.read_threshold_reg`` to
 ``write_threshold_reg``) is not, because it only decides the offers of its own
-cluster. Widths are for the large build, with the small build in parentheses.
+cluster. The group and total registers that carry the lane events and the
+voter's own corrections to the counters are voted, because an upset there
+would change a counter. Each group register holds group g of eight lanes at
+``[7*g +: 7]``. Widths are for the large build, with the small build in
+parentheses.
 
 =============================================  ========  ==========================================
 Instance (under ``msf_top``)                   Width     Fields, from the most significant end
@@ -599,6 +608,17 @@ Instance (under ``msf_top``)                   Width     Fields, from the most s
                                                          of the read, modify and write stages,
                                                          ``m_close_seq``
 ``u_voter.u_table_err``                        9         ``table_err_valid``, ``table_err_seq``
+``u_voter.u_group_cell``                       56 (28)   bad cells removed, per group
+``u_voter.u_group_pipe``                       56 (28)   failed stage checks, per group
+``u_voter.u_group_table``                      56 (28)   lanes whose offset had a double error,
+                                                         per group
+``u_voter.u_group_vote``                       56 (28)   offer valid registers corrected, per group
+``u_voter.u_own_votes``                        5         voted registers of ``msf_voter`` itself
+                                                         corrected
+``u_voter.u_cell_total``                       10        ``cell_parity_count``
+``u_voter.u_pipe_total``                       10        ``pipe_parity_count``
+``u_voter.u_table_total``                      10        ``table_err_count``
+``u_voter.u_vote_total``                       10        ``vote_mismatch_count``
 ``u_voter.gen_lane[s].u_lane.u_offer_valid``   1         offer valid of lane s
 =============================================  ========  ==========================================
 
@@ -711,7 +731,9 @@ Signal                   Dir  W                       Meaning
 ``rd_centroid``          out  L x HB_SLOTS x CENT_W
 ``ovf_valid``            out  1
 ``ovf_seq``              out  8
-``vote_mismatch``        out  1                       register, added into ``VOTES_VOTER``
+``vote_mismatch_count``  out  1                       register, voted registers
+                                                      corrected, added into
+                                                      ``VOTES_VOTER``
 =======================  ===  ======================  ==================================
 
 msf_collector
@@ -753,7 +775,8 @@ Signal                   Dir  W               Meaning
 ``cand_bin``             out  K x BIN_W
 ``cand_ovf_valid``       out  1               more than K survivors
 ``cand_ovf_seq``         out  8
-``vote_mismatch``        out  1               register, to ``VOTES_COLLECTOR``
+``vote_mismatch_count``  out  2               register, voted registers corrected, to
+                                              ``VOTES_COLLECTOR``
 =======================  ===  ==============  ==========================================
 
 msf_fitter
@@ -819,7 +842,8 @@ Signal                   Dir  W                 Meaning
                                                 set of a candidate had a double error,
                                                 four cycles after the candidate is taken
 ``table_err_seq``        out  8                 crossing of that candidate
-``vote_mismatch``        out  1                 register, to ``VOTES_FITTER``
+``vote_mismatch_count``  out  2                 register, voted registers corrected, to
+                                                ``VOTES_FITTER``
 =======================  ===  ================  ==========================================
 
 msf_framer
@@ -878,7 +902,8 @@ Signal                   Dir  W               Meaning
 ``cal_seq``              in   8
 ``resync_load``          in   1               phase 8 of R - 1
 ``slot_missing_valid``   out  1               register, phase 0
-``vote_mismatch``        out  1               register, to ``VOTES_FRAMER``
+``vote_mismatch_count``  out  2               register, voted registers corrected, to
+                                              ``VOTES_FRAMER``
 ``m_link_data``          out  LINK_W          register
 =======================  ===  ==============  ==========================================
 
@@ -948,12 +973,13 @@ Signal                   Dir  W     Meaning
 ``dropped_count``        out  2     counts ``FCMD_DROPPED``
 ``orbit_valid``          out  1     counts ``ORBITS``, phase 1
 ``orbit_error_valid``    out  1     counts ``ORBIT_ERRORS``, phase 1
-``vote_mismatch``        out  1     register, to ``VOTES_FCMD``
+``vote_mismatch_count``  out  4     register, voted registers corrected, to
+                                    ``VOTES_FCMD``
 =======================  ===  ====  =============================================
 
 Every register of the decoder is voted, including the input, event and output
 registers, because a spurious action would discard or move many crossings. Only
-the registered ``vote_mismatch`` report is not.
+the registered ``vote_mismatch_count`` report is not.
 
 =============================  =====  ==================================================
 Instance (under ``msf_top``)   Width  Fields
@@ -1010,12 +1036,12 @@ Signal                     Dir  W     Meaning
 ``watchdog_margin``        in   8     from ``msf_config``, 0 disables
 ``watchdog_resync_load``   out  1     register, phase 8, counts
                                       ``WATCHDOG_RESYNCS``
-``vote_mismatch``          out  1     register, ORed with the decoder's into
-                                      ``VOTES_FCMD``
+``vote_mismatch_count``    out  3     register, voted registers corrected, added to
+                                      the decoder's count in ``VOTES_FCMD``
 =========================  ===  ====  =============================================
 
 Every register of the watchdog is voted, except the registered
-``vote_mismatch`` report.
+``vote_mismatch_count`` report.
 
 =============================  =====  ==================================================
 Instance (under ``msf_top``)   Width  Fields
@@ -1084,12 +1110,12 @@ own ``msf_tmr_copy`` instance, a bitwise majority and a writeback in every
 cycle in which the register is not loaded, so a single upset is gone one cycle
 after it happened. ``syn/keep_units.tcl`` keeps ``msf_tmr_copy`` in hierarchy
 because the three copies share clock, reset and next value and would otherwise
-be merged into one flop. Each unit ORs the ``mismatch`` outputs of its voted
-registers into a registered ``vote_mismatch`` output, which ``msf_top``
-routes to the unit's ``VOTES_`` counter. The merge, the voter and the counters
-give the number of their voted registers corrected in the cycle instead
-(``vote_mismatch_count``), and the hit buffer's ``vote_mismatch`` is added to
-the voter's count.
+be merged into one flop. Each unit counts the ``mismatch`` outputs of its
+voted registers that are set in a cycle with ``msf_count_ones`` and registers
+the sum as ``vote_mismatch_count``, which ``msf_top`` routes to the unit's
+``VOTES_`` counter. Two registers corrected in one cycle therefore count two.
+``msf_top`` adds the counts of the intake ports, adds the hit buffer's count to
+the voter's and the watchdog's to the decoder's.
 
 =================  ===  =====  ============================================
 Signal             Dir  W      Meaning

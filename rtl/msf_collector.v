@@ -26,13 +26,15 @@ module msf_collector #(
     output [NUM_SEGMENTS*BIN_W-1:0] cand_bin,
     output cand_ovf_valid,
     output [`MSF_SEQ_W-1:0] cand_ovf_seq,
-    output vote_mismatch
+    output [`MSF_VOTES_COLLECTOR_W-1:0] vote_mismatch_count
 );
 
   localparam SEQ_W = `MSF_SEQ_W;
   localparam COUNT_W = `MSF_VOTE_COUNT_W;
   localparam BANK_W = `MSF_ACC_BANK_W;
   localparam NUM_ENTRIES = `MSF_ACC_BANKS;
+  localparam NUM_VOTED = 2;
+  localparam VOTES_W = `MSF_VOTES_COLLECTOR_W;
   // A candidate key {valid, layers, count, ~slope, ~bin} compares as an
   // unsigned number in rank order, and an empty slot has the all-zero key.
   localparam LAYER_CNT_W = $clog2(NUM_LAYERS + 1);
@@ -245,17 +247,26 @@ module msf_collector #(
   assign cand_ovf_valid = ovf_valid_reg;
   assign cand_ovf_seq   = ovf_seq_reg;
 
-  // Report a corrected upset
-  reg vote_mismatch_reg;
+  // Count the corrected registers
+  wire [VOTES_W-1:0] mismatch_sum;
+  reg  [VOTES_W-1:0] vote_mismatch_count_reg;
+
+  msf_count_ones #(
+      .IN_W (NUM_VOTED),
+      .OUT_W(VOTES_W)
+  ) u_mismatch_count (
+      .bits ({tag_seq_mismatch, tag_valid_mismatch}),
+      .count(mismatch_sum)
+  );
 
   always @(posedge clk) begin
     if (rst) begin
-      vote_mismatch_reg <= 1'b0;
+      vote_mismatch_count_reg <= {VOTES_W{1'b0}};
     end else begin
-      vote_mismatch_reg <= tag_valid_mismatch || tag_seq_mismatch;
+      vote_mismatch_count_reg <= mismatch_sum;
     end
   end
 
-  assign vote_mismatch = vote_mismatch_reg;
+  assign vote_mismatch_count = vote_mismatch_count_reg;
 
 endmodule

@@ -62,7 +62,7 @@ module msf_config #(
     output                                             scrub_enable,
     output [                       `MSF_CNT_INC_W-1:0] ecc_corrected,
     output                                             ecc_uncorrectable,
-    output                                             vote_mismatch
+    output [                  `MSF_VOTES_CONFIG_W-1:0] vote_mismatch_count
 );
 
   localparam ADDR_W = `MSF_REG_ADDR_W;
@@ -174,9 +174,15 @@ module msf_config #(
   localparam POST_W = 1 + ADDR_W + 8;
   localparam READ_W = RD_STATE_W + KIND_W + 4 + COEF_ADDR_W + CNT_W + 8 + 1;
   localparam REPORT_W = 2 + INC_W + 1;
-  localparam VOTED_UNITS = 24;
+  localparam OWN_VOTED = 22;
+  localparam TABLES_VOTED = 4;
+  localparam COEF_VOTED = 3;
+  localparam NUM_VOTED = OWN_VOTED + TABLES_VOTED + COEF_VOTED;
+  localparam VOTES_W = `MSF_VOTES_CONFIG_W;
 
-  wire [VOTED_UNITS-1:0] unit_mismatch;
+  wire [OWN_VOTED-1:0] unit_mismatch;
+  wire [TABLES_VOTED-1:0] tables_mismatch;
+  wire [COEF_VOTED-1:0] coef_mismatch;
 
   // Register bus request
   wire req_wr_reg;
@@ -472,7 +478,7 @@ module msf_config #(
       .mask_scrub_double(mask_scrub_double),
       .offset_scrub_fixed(offset_scrub_fixed),
       .offset_scrub_double(offset_scrub_double),
-      .mismatch(unit_mismatch[2])
+      .mismatch(tables_mismatch)
   );
 
   // Write the banked registers
@@ -519,7 +525,7 @@ module msf_config #(
       .en(1'b1),
       .d(z_pos_next),
       .q(z_pos_reg),
-      .mismatch(unit_mismatch[3])
+      .mismatch(unit_mismatch[2])
   );
 
   msf_tmr_reg #(
@@ -530,7 +536,7 @@ module msf_config #(
       .en(1'b1),
       .d(threshold_next),
       .q(threshold_reg),
-      .mismatch(unit_mismatch[4])
+      .mismatch(unit_mismatch[3])
   );
 
   msf_tmr_reg #(
@@ -541,7 +547,7 @@ module msf_config #(
       .en(1'b1),
       .d(cluster_width_next),
       .q(cluster_width_reg),
-      .mismatch(unit_mismatch[5])
+      .mismatch(unit_mismatch[4])
   );
 
   msf_tmr_reg #(
@@ -552,7 +558,7 @@ module msf_config #(
       .en(1'b1),
       .d(road_width_next),
       .q(road_width_reg),
-      .mismatch(unit_mismatch[6])
+      .mismatch(unit_mismatch[5])
   );
 
   msf_tmr_reg #(
@@ -563,7 +569,7 @@ module msf_config #(
       .en(1'b1),
       .d(min_layers_next),
       .q(min_layers_reg),
-      .mismatch(unit_mismatch[7])
+      .mismatch(unit_mismatch[6])
   );
 
   msf_tmr_reg #(
@@ -574,7 +580,7 @@ module msf_config #(
       .en(1'b1),
       .d(qual_layers_next),
       .q(qual_layers_reg),
-      .mismatch(unit_mismatch[8])
+      .mismatch(unit_mismatch[7])
   );
 
   msf_tmr_reg #(
@@ -585,7 +591,7 @@ module msf_config #(
       .en(1'b1),
       .d(qual_chi2_next),
       .q(qual_chi2_reg),
-      .mismatch(unit_mismatch[9])
+      .mismatch(unit_mismatch[8])
   );
 
   // Write the global registers
@@ -650,7 +656,7 @@ module msf_config #(
       .en(1'b1),
       .d(orbit_length_next),
       .q(orbit_length_reg),
-      .mismatch(unit_mismatch[10])
+      .mismatch(unit_mismatch[9])
   );
 
   msf_tmr_reg #(
@@ -661,7 +667,7 @@ module msf_config #(
       .en(1'b1),
       .d(bcr_value_next),
       .q(bcr_value_reg),
-      .mismatch(unit_mismatch[11])
+      .mismatch(unit_mismatch[10])
   );
 
   msf_tmr_reg #(
@@ -672,7 +678,7 @@ module msf_config #(
       .en(1'b1),
       .d(cal_delay_next),
       .q(cal_delay_reg),
-      .mismatch(unit_mismatch[12])
+      .mismatch(unit_mismatch[11])
   );
 
   msf_tmr_reg #(
@@ -683,7 +689,7 @@ module msf_config #(
       .en(1'b1),
       .d(watchdog_next),
       .q(watchdog_reg),
-      .mismatch(unit_mismatch[13])
+      .mismatch(unit_mismatch[12])
   );
 
   msf_tmr_reg #(
@@ -695,7 +701,7 @@ module msf_config #(
       .en(1'b1),
       .d(scrub_next),
       .q(scrub_reg),
-      .mismatch(unit_mismatch[14])
+      .mismatch(unit_mismatch[13])
   );
 
   msf_tmr_reg #(
@@ -706,7 +712,7 @@ module msf_config #(
       .en(1'b1),
       .d({orbit_refused_next, apply_refused_next}),
       .q({orbit_refused_reg, apply_refused_reg}),
-      .mismatch(unit_mismatch[15])
+      .mismatch(unit_mismatch[14])
   );
 
   // The stages start at the low bytes of the reset values, so a lone high-byte
@@ -720,7 +726,7 @@ module msf_config #(
       .en(1'b1),
       .d({orbit_stage_next, bcr_stage_next}),
       .q({orbit_stage_reg, bcr_stage_reg}),
-      .mismatch(unit_mismatch[16])
+      .mismatch(unit_mismatch[15])
   );
 
   // Collect coefficient bytes 0 to 13
@@ -739,7 +745,7 @@ module msf_config #(
       .en(1'b1),
       .d(coef_stage_next),
       .q(coef_stage_reg),
-      .mismatch(unit_mismatch[17])
+      .mismatch(unit_mismatch[16])
   );
 
   // Share the coefficient RAM read port. A register read takes it only in a
@@ -777,7 +783,7 @@ module msf_config #(
       .copy_end(copy_end),
       .scrub_fixed(coef_scrub_fixed),
       .scrub_double(coef_scrub_double),
-      .mismatch(unit_mismatch[18])
+      .mismatch(coef_mismatch)
   );
 
   // Select the value of the addressed register
@@ -905,7 +911,7 @@ module msf_config #(
         rd_data_reg,
         rd_done_reg
       }),
-      .mismatch(unit_mismatch[19])
+      .mismatch(unit_mismatch[17])
   );
 
   msf_tmr_reg #(
@@ -916,7 +922,7 @@ module msf_config #(
       .en(1'b1),
       .d(capture_next),
       .q(capture_reg),
-      .mismatch(unit_mismatch[20])
+      .mismatch(unit_mismatch[18])
   );
 
   // Track an accepted apply until its load in the next crossing
@@ -1012,7 +1018,7 @@ module msf_config #(
         copy_reg,
         copy_start_reg
       }),
-      .mismatch(unit_mismatch[21])
+      .mismatch(unit_mismatch[19])
   );
 
   msf_tmr_reg #(
@@ -1023,7 +1029,7 @@ module msf_config #(
       .en(1'b1),
       .d({xing_bank_next, xing_epoch_next, xing_epoch_first_next}),
       .q({xing_bank_reg, xing_epoch_reg, xing_epoch_first_reg}),
-      .mismatch(unit_mismatch[22])
+      .mismatch(unit_mismatch[20])
   );
 
   // Report apply decisions and scrub results to the counters
@@ -1041,17 +1047,26 @@ module msf_config #(
       .q({
         apply_accepted_valid_reg, apply_refused_valid_reg, ecc_corrected_reg, ecc_uncorrectable_reg
       }),
-      .mismatch(unit_mismatch[23])
+      .mismatch(unit_mismatch[21])
   );
 
-  // Register the voting mismatches of the unit
-  reg vote_mismatch_reg;
+  // Count the corrected registers of the unit and its tables
+  wire [VOTES_W-1:0] mismatch_sum;
+  reg  [VOTES_W-1:0] vote_mismatch_count_reg;
+
+  msf_count_ones #(
+      .IN_W (NUM_VOTED),
+      .OUT_W(VOTES_W)
+  ) u_mismatch_count (
+      .bits ({coef_mismatch, tables_mismatch, unit_mismatch}),
+      .count(mismatch_sum)
+  );
 
   always @(posedge clk) begin
     if (rst) begin
-      vote_mismatch_reg <= 1'b0;
+      vote_mismatch_count_reg <= {VOTES_W{1'b0}};
     end else begin
-      vote_mismatch_reg <= |unit_mismatch;
+      vote_mismatch_count_reg <= mismatch_sum;
     end
   end
 
@@ -1061,7 +1076,7 @@ module msf_config #(
   assign apply_refused_valid = apply_refused_valid_reg;
   assign ecc_corrected = ecc_corrected_reg;
   assign ecc_uncorrectable = ecc_uncorrectable_reg;
-  assign vote_mismatch = vote_mismatch_reg;
+  assign vote_mismatch_count = vote_mismatch_count_reg;
   assign xing_bank = xing_bank_reg;
   assign xing_epoch = xing_epoch_reg;
   assign xing_epoch_first = xing_epoch_first_reg;

@@ -26,7 +26,7 @@ module msf_config_coef #(
     output                       copy_end,
     output                       scrub_fixed,
     output                       scrub_double,
-    output                       mismatch
+    output [                2:0] mismatch
 );
 
   localparam COEF_SET_W = `MSF_COEF_SET_W;
@@ -127,7 +127,7 @@ module msf_config_coef #(
       .mismatch(vote_mismatch[2])
   );
 
-  assign mismatch = |vote_mismatch;
+  assign mismatch = vote_mismatch;
 
   // Select the read, the fitter first
   wire ram_rd_en = coef_rd_valid || reg_rd_en || copy_read || scrub_read;

@@ -39,7 +39,7 @@ module msf_config_tables #(
     output                                                 mask_scrub_double,
     output                                                 offset_scrub_fixed,
     output                                                 offset_scrub_double,
-    output                                                 mismatch
+    output     [                                      3:0] mismatch
 );
 
   localparam WORD_W = `MSF_MASK_WORD_W;
@@ -202,7 +202,7 @@ module msf_config_tables #(
       .mismatch(vote_mismatch[3])
   );
 
-  assign mismatch = |vote_mismatch;
+  assign mismatch = vote_mismatch;
 
   // Hold the word read by the scrub. It is a codeword, so it is not voted.
   reg [  MASK_CODE_W-1:0] mask_scrub_code_reg;

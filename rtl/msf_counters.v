@@ -41,16 +41,16 @@ module msf_counters (
   endgenerate
 
   // Count the counters corrected in this cycle
-  reg [STEP_W-1:0] mismatch_sum;
-  reg [STEP_W-1:0] vote_mismatch_count_reg;
-  integer scan;
+  wire [STEP_W-1:0] mismatch_sum;
+  reg  [STEP_W-1:0] vote_mismatch_count_reg;
 
-  always @* begin
-    mismatch_sum = {STEP_W{1'b0}};
-    for (scan = 0; scan < NUM_COUNTERS; scan = scan + 1) begin
-      mismatch_sum = mismatch_sum + {{(STEP_W - 1) {1'b0}}, count_mismatch[scan]};
-    end
-  end
+  msf_count_ones #(
+      .IN_W (NUM_COUNTERS),
+      .OUT_W(STEP_W)
+  ) u_mismatch_count (
+      .bits (count_mismatch),
+      .count(mismatch_sum)
+  );
 
   always @(posedge clk) begin
     if (rst) begin

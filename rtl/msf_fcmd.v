@@ -3,33 +3,35 @@
 `include "msf_defs.vh"
 
 module msf_fcmd (
-    input                     clk,
-    input                     rst,
-    input                     s_fcmd_valid,
-    input  [             7:0] s_fcmd_data,
-    input  [`MSF_PHASE_W-1:0] phase,
-    input                     xing_start,
-    input  [  `MSF_SEQ_W-1:0] seq,
-    input  [ `MSF_BCID_W-1:0] bcid,
-    input                     init_busy,
-    input  [             7:0] cal_delay,
-    output                    bcr_load,
-    output                    apply_receive,
-    output                    apply_load,
-    output                    fcmd_resync_load,
-    output                    cal_pulse,
-    output                    cal_valid,
-    output [  `MSF_SEQ_W-1:0] cal_seq,
-    output                    corrected_valid,
-    output [             1:0] dropped_count,
-    output                    orbit_valid,
-    output                    orbit_error_valid,
-    output                    vote_mismatch
+    input                          clk,
+    input                          rst,
+    input                          s_fcmd_valid,
+    input  [                  7:0] s_fcmd_data,
+    input  [     `MSF_PHASE_W-1:0] phase,
+    input                          xing_start,
+    input  [       `MSF_SEQ_W-1:0] seq,
+    input  [      `MSF_BCID_W-1:0] bcid,
+    input                          init_busy,
+    input  [                  7:0] cal_delay,
+    output                         bcr_load,
+    output                         apply_receive,
+    output                         apply_load,
+    output                         fcmd_resync_load,
+    output                         cal_pulse,
+    output                         cal_valid,
+    output [       `MSF_SEQ_W-1:0] cal_seq,
+    output                         corrected_valid,
+    output [                  1:0] dropped_count,
+    output                         orbit_valid,
+    output                         orbit_error_valid,
+    output [`MSF_VOTES_FCMD_W-1:0] vote_mismatch_count
 );
 
   localparam PHASE_W = `MSF_PHASE_W;
   localparam SEQ_W = `MSF_SEQ_W;
   localparam CODE_W = `MSF_FCMD_CODE_W;
+  localparam NUM_VOTED = 8;
+  localparam VOTES_W = `MSF_VOTES_FCMD_W;
   localparam DELAY_W = 8;
   localparam [PHASE_W-1:0] LAST_PHASE = `MSF_LAST_PHASE;
   localparam [PHASE_W-1:0] ACTION_PHASE = `MSF_LAST_PHASE - 1;
@@ -58,33 +60,34 @@ module msf_fcmd (
   localparam EVENT_ORBIT_ERROR = 4;
   localparam EVENT_W = 5;
 
-  wire               taken_reg;
-  wire [ SLOT_W-1:0] pending_reg;
-  wire [ SLOT_W-1:0] scheduled_reg;
-  wire [  ACT_W-1:0] action_reg;
-  wire               orbit_check_reg;
-  wire [EVENT_W-1:0] event_reg;
-  wire               cal_pending_reg;
-  wire [DELAY_W-1:0] cal_count_reg;
-  wire               cal_pulse_reg;
-  wire [  SEQ_W-1:0] cal_seq_reg;
+  wire                 taken_reg;
+  wire [   SLOT_W-1:0] pending_reg;
+  wire [   SLOT_W-1:0] scheduled_reg;
+  wire [    ACT_W-1:0] action_reg;
+  wire                 orbit_check_reg;
+  wire [  EVENT_W-1:0] event_reg;
+  wire                 cal_pending_reg;
+  wire [  DELAY_W-1:0] cal_count_reg;
+  wire                 cal_pulse_reg;
+  wire [    SEQ_W-1:0] cal_seq_reg;
 
-  reg                taken_next;
-  reg  [ SLOT_W-1:0] pending_next;
-  reg  [ SLOT_W-1:0] scheduled_next;
-  reg  [  ACT_W-1:0] action_next;
-  reg                orbit_check_next;
-  reg  [EVENT_W-1:0] event_next;
-  reg                cal_pending_next;
-  reg  [DELAY_W-1:0] cal_count_next;
-  reg                cal_pulse_next;
-  reg  [  SEQ_W-1:0] cal_seq_next;
+  reg                  taken_next;
+  reg  [   SLOT_W-1:0] pending_next;
+  reg  [   SLOT_W-1:0] scheduled_next;
+  reg  [    ACT_W-1:0] action_next;
+  reg                  orbit_check_next;
+  reg  [  EVENT_W-1:0] event_next;
+  reg                  cal_pending_next;
+  reg  [  DELAY_W-1:0] cal_count_next;
+  reg                  cal_pulse_next;
+  reg  [    SEQ_W-1:0] cal_seq_next;
 
-  wire               input_valid_reg;
-  wire [        7:0] input_data_reg;
+  wire                 input_valid_reg;
+  wire [          7:0] input_data_reg;
 
-  wire [        7:0] mismatch;
-  reg                vote_mismatch_reg;
+  wire [NUM_VOTED-1:0] mismatch;
+  wire [  VOTES_W-1:0] mismatch_sum;
+  reg  [  VOTES_W-1:0] vote_mismatch_count_reg;
 
   // Register the port, dropping transfers of initialization
   msf_tmr_reg #(
@@ -99,9 +102,9 @@ module msf_fcmd (
   );
 
   // Syndrome and overall parity
-  wire [        7:0] word = input_data_reg;
-  wire [        2:0] syndrome;
-  wire               parity_odd = ^word;
+  wire [7:0] word = input_data_reg;
+  wire [2:0] syndrome;
+  wire       parity_odd = ^word;
 
   assign syndrome[0] = word[1] ^ word[3] ^ word[5] ^ word[7];
   assign syndrome[1] = word[2] ^ word[3] ^ word[6] ^ word[7];
@@ -273,12 +276,20 @@ module msf_fcmd (
       .mismatch(mismatch[6])
   );
 
-  // Report a corrected copy
+  // Count the corrected registers
+  msf_count_ones #(
+      .IN_W (NUM_VOTED),
+      .OUT_W(VOTES_W)
+  ) u_mismatch_count (
+      .bits (mismatch),
+      .count(mismatch_sum)
+  );
+
   always @(posedge clk) begin
     if (rst) begin
-      vote_mismatch_reg <= 1'b0;
+      vote_mismatch_count_reg <= {VOTES_W{1'b0}};
     end else begin
-      vote_mismatch_reg <= |mismatch;
+      vote_mismatch_count_reg <= mismatch_sum;
     end
   end
 
@@ -299,6 +310,6 @@ module msf_fcmd (
   assign cal_pulse = cal_pulse_reg;
   assign cal_valid = cal_pulse_reg;
   assign cal_seq = cal_seq_reg;
-  assign vote_mismatch = vote_mismatch_reg;
+  assign vote_mismatch_count = vote_mismatch_count_reg;
 
 endmodule

@@ -59,11 +59,13 @@ module msf_fitter #(
     output table_err_valid,
     output [`MSF_SEQ_W-1:0] table_err_seq,
 
-    output vote_mismatch
+    output [`MSF_VOTES_FITTER_W-1:0] vote_mismatch_count
 );
 
   // Datapath widths
   localparam Z_W = `MSF_Z_W;
+  localparam NUM_VOTED = 2;
+  localparam VOTES_W = `MSF_VOTES_FITTER_W;
   localparam COEF_W = `MSF_COEF_W;
   localparam FRAC = `MSF_COEF_FRAC;
   localparam SLOPE_FIT_W = `MSF_FIT_SLOPE_W;
@@ -727,17 +729,26 @@ module msf_fitter #(
   assign m_fit_count = m_fit_count_reg;
   assign m_fit_segments = m_fit_segments_reg;
 
-  // Report a corrected upset
-  reg vote_mismatch_reg;
+  // Count the corrected registers
+  wire [VOTES_W-1:0] mismatch_sum;
+  reg  [VOTES_W-1:0] vote_mismatch_count_reg;
+
+  msf_count_ones #(
+      .IN_W (NUM_VOTED),
+      .OUT_W(VOTES_W)
+  ) u_mismatch_count (
+      .bits ({queue_mismatch, read_mismatch}),
+      .count(mismatch_sum)
+  );
 
   always @(posedge clk) begin
     if (rst) begin
-      vote_mismatch_reg <= 1'b0;
+      vote_mismatch_count_reg <= {VOTES_W{1'b0}};
     end else begin
-      vote_mismatch_reg <= read_mismatch || queue_mismatch;
+      vote_mismatch_count_reg <= mismatch_sum;
     end
   end
 
-  assign vote_mismatch = vote_mismatch_reg;
+  assign vote_mismatch_count = vote_mismatch_count_reg;
 
 endmodule

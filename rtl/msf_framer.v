@@ -48,13 +48,15 @@ module msf_framer #(
     input                                   cal_valid,
     input  [                `MSF_SEQ_W-1:0] cal_seq,
     output                                  slot_missing_valid,
-    output                                  vote_mismatch,
+    output [       `MSF_VOTES_FRAMER_W-1:0] vote_mismatch_count,
     output [                    LINK_W-1:0] m_link_data
 );
 
   localparam SEQ_W = `MSF_SEQ_W;
   localparam BCID_W = `MSF_BCID_W;
   localparam EPOCH_W = `MSF_EPOCH_W;
+  localparam NUM_VOTED = 3;
+  localparam VOTES_W = `MSF_VOTES_FRAMER_W;
   localparam PHASE_W = `MSF_PHASE_W;
   localparam COUNT_W = `MSF_SEG_COUNT_W;
   localparam FLAGS_W = `MSF_FLAGS_W;
@@ -432,17 +434,26 @@ module msf_framer #(
 
   assign m_link_data = link_reg;
 
-  // Report a corrected upset
-  reg vote_mismatch_reg;
+  // Count the corrected registers
+  wire [VOTES_W-1:0] mismatch_sum;
+  reg  [VOTES_W-1:0] vote_mismatch_count_reg;
+
+  msf_count_ones #(
+      .IN_W (NUM_VOTED),
+      .OUT_W(VOTES_W)
+  ) u_mismatch_count (
+      .bits ({align_mismatch, fit_seq_mismatch, fit_valid_mismatch}),
+      .count(mismatch_sum)
+  );
 
   always @(posedge clk) begin
     if (rst) begin
-      vote_mismatch_reg <= 1'b0;
+      vote_mismatch_count_reg <= {VOTES_W{1'b0}};
     end else begin
-      vote_mismatch_reg <= fit_valid_mismatch || fit_seq_mismatch || align_mismatch;
+      vote_mismatch_count_reg <= mismatch_sum;
     end
   end
 
-  assign vote_mismatch = vote_mismatch_reg;
+  assign vote_mismatch_count = vote_mismatch_count_reg;
 
 endmodule

@@ -29,7 +29,7 @@ module msf_hitbuf #(
     output [NUM_LAYERS*HB_SLOTS*CENT_W-1:0] rd_centroid,
     output                                  ovf_valid,
     output [                `MSF_SEQ_W-1:0] ovf_seq,
-    output                                  vote_mismatch
+    output [       `MSF_VOTES_HITBUF_W-1:0] vote_mismatch_count
 );
 
   localparam BANKS = `MSF_HB_BANKS;
@@ -120,7 +120,7 @@ module msf_hitbuf #(
   wire ovf_valid_reg;
   wire [`MSF_SEQ_W-1:0] ovf_seq_reg;
   wire ovf_mismatch;
-  reg vote_mismatch_reg;
+  reg [`MSF_VOTES_HITBUF_W-1:0] vote_mismatch_count_reg;
 
   msf_tmr_reg #(
       .WIDTH(1 + `MSF_SEQ_W)
@@ -135,14 +135,14 @@ module msf_hitbuf #(
 
   always @(posedge clk) begin
     if (rst) begin
-      vote_mismatch_reg <= 1'b0;
+      vote_mismatch_count_reg <= 1'b0;
     end else begin
-      vote_mismatch_reg <= ovf_mismatch;
+      vote_mismatch_count_reg <= ovf_mismatch;
     end
   end
 
   assign ovf_valid = ovf_valid_reg;
-  assign ovf_seq   = ovf_seq_reg;
-  assign vote_mismatch = vote_mismatch_reg;
+  assign ovf_seq = ovf_seq_reg;
+  assign vote_mismatch_count = vote_mismatch_count_reg;
 
 endmodule

@@ -8,24 +8,26 @@ module msf_i2c_target #(
     parameter DRIVE_DELAY    = 90,
     parameter TIMEOUT_CYCLES = 360000
 ) (
-    input                        clk,
-    input                        rst,
-    input                        init_busy,
-    input                        i2c_scl,
-    input                        i2c_sda,
-    output                       i2c_sda_oe,
-    input  [                6:0] i2c_addr,
-    output                       reg_wr_valid,
-    output                       reg_rd_valid,
-    output [`MSF_REG_ADDR_W-1:0] reg_addr,
-    output [                7:0] reg_wr_data,
-    input  [                7:0] reg_rd_data,
-    input                        reg_rd_done,
-    output                       timeout_valid,
-    output                       vote_mismatch
+    input                         clk,
+    input                         rst,
+    input                         init_busy,
+    input                         i2c_scl,
+    input                         i2c_sda,
+    output                        i2c_sda_oe,
+    input  [                 6:0] i2c_addr,
+    output                        reg_wr_valid,
+    output                        reg_rd_valid,
+    output [ `MSF_REG_ADDR_W-1:0] reg_addr,
+    output [                 7:0] reg_wr_data,
+    input  [                 7:0] reg_rd_data,
+    input                         reg_rd_done,
+    output                        timeout_valid,
+    output [`MSF_VOTES_I2C_W-1:0] vote_mismatch_count
 );
 
   localparam ADDR_W = `MSF_REG_ADDR_W;
+  localparam NUM_VOTED = 9;
+  localparam VOTES_W = `MSF_VOTES_I2C_W;
   localparam DELAY_W = $clog2(DRIVE_DELAY + 1);
   localparam TIMER_W = $clog2(TIMEOUT_CYCLES);
 
@@ -46,59 +48,60 @@ module msf_i2c_target #(
   localparam [BITS_W-1:0] ACK_DONE = 4'd9;
 
   // Filtered lines
-  wire               scl_sync;
-  wire               sda_sync;
-  wire               scl;
-  wire               scl_rise;
-  wire               scl_fall;
-  wire               sda;
-  wire               sda_rise;
-  wire               sda_fall;
-  wire               scl_mismatch;
-  wire               sda_mismatch;
+  wire                 scl_sync;
+  wire                 sda_sync;
+  wire                 scl;
+  wire                 scl_rise;
+  wire                 scl_fall;
+  wire                 sda;
+  wire                 sda_rise;
+  wire                 sda_fall;
+  wire                 scl_mismatch;
+  wire                 sda_mismatch;
 
   // Voted state
-  wire [STATE_W-1:0] state_reg;
-  wire [ BITS_W-1:0] bits_reg;
-  wire [        7:0] shift_reg;
-  wire [        7:0] high_reg;
-  wire [ ADDR_W-1:0] address_reg;
-  wire [DELAY_W-1:0] delay_reg;
-  wire               plan_reg;
-  wire               oe_reg;
-  wire [TIMER_W-1:0] timer_reg;
-  wire               write_reg;
-  wire               read_reg;
-  wire               timeout_reg;
-  reg  [STATE_W-1:0] state_next;
-  reg  [ BITS_W-1:0] bits_next;
-  reg  [        7:0] shift_next;
-  reg  [        7:0] high_next;
-  reg  [ ADDR_W-1:0] address_next;
-  reg  [DELAY_W-1:0] delay_next;
-  reg                plan_next;
-  reg                oe_next;
-  reg  [TIMER_W-1:0] timer_next;
-  reg                write_next;
-  reg                read_next;
-  reg                timeout_next;
-  wire [        7:0] unit_mismatch;
-  reg                vote_mismatch_reg;
+  wire [  STATE_W-1:0] state_reg;
+  wire [   BITS_W-1:0] bits_reg;
+  wire [          7:0] shift_reg;
+  wire [          7:0] high_reg;
+  wire [   ADDR_W-1:0] address_reg;
+  wire [  DELAY_W-1:0] delay_reg;
+  wire                 plan_reg;
+  wire                 oe_reg;
+  wire [  TIMER_W-1:0] timer_reg;
+  wire                 write_reg;
+  wire                 read_reg;
+  wire                 timeout_reg;
+  reg  [  STATE_W-1:0] state_next;
+  reg  [   BITS_W-1:0] bits_next;
+  reg  [          7:0] shift_next;
+  reg  [          7:0] high_next;
+  reg  [   ADDR_W-1:0] address_next;
+  reg  [  DELAY_W-1:0] delay_next;
+  reg                  plan_next;
+  reg                  oe_next;
+  reg  [  TIMER_W-1:0] timer_next;
+  reg                  write_next;
+  reg                  read_next;
+  reg                  timeout_next;
+  wire [NUM_VOTED-1:0] unit_mismatch;
+  wire [  VOTES_W-1:0] mismatch_sum;
+  reg  [  VOTES_W-1:0] vote_mismatch_count_reg;
 
   // Strap address
-  wire [        6:0] strap_sync;
-  reg  [        6:0] strap_prev_reg;
-  wire               strap_stable;
-  wire               strap_load;
-  wire               strap_valid_reg;
-  wire [        6:0] strap_address_reg;
+  wire [          6:0] strap_sync;
+  reg  [          6:0] strap_prev_reg;
+  wire                 strap_stable;
+  wire                 strap_load;
+  wire                 strap_valid_reg;
+  wire [          6:0] strap_address_reg;
 
   // Bus conditions
-  wire               start;
-  wire               stop;
-  wire               activity;
-  wire               address_match;
-  wire               timeout;
+  wire                 start;
+  wire                 stop;
+  wire                 activity;
+  wire                 address_match;
+  wire                 timeout;
 
   // Synchronize both lines
   msf_sync #(
@@ -131,7 +134,7 @@ module msf_i2c_target #(
   // samples are required, because an upset in a synchronizer stage during the
   // last capture would otherwise change the address until the next reset.
   assign strap_stable = strap_sync == strap_prev_reg;
-  assign strap_load = (init_busy || !strap_valid_reg) && strap_stable;
+  assign strap_load   = (init_busy || !strap_valid_reg) && strap_stable;
 
   msf_tmr_reg #(
       .WIDTH(8)
@@ -392,14 +395,23 @@ module msf_i2c_target #(
       .mismatch(unit_mismatch[5])
   );
 
-  assign unit_mismatch[6] = scl_mismatch || sda_mismatch;
+  assign unit_mismatch[6] = scl_mismatch;
+  assign unit_mismatch[8] = sda_mismatch;
 
-  // Report corrections one cycle later
+  // Count the corrected registers, reported one cycle later
+  msf_count_ones #(
+      .IN_W (NUM_VOTED),
+      .OUT_W(VOTES_W)
+  ) u_mismatch_count (
+      .bits (unit_mismatch),
+      .count(mismatch_sum)
+  );
+
   always @(posedge clk) begin
     if (rst) begin
-      vote_mismatch_reg <= 1'b0;
+      vote_mismatch_count_reg <= {VOTES_W{1'b0}};
     end else begin
-      vote_mismatch_reg <= |unit_mismatch;
+      vote_mismatch_count_reg <= mismatch_sum;
     end
   end
 
@@ -409,6 +421,6 @@ module msf_i2c_target #(
   assign reg_addr = address_reg;
   assign reg_wr_data = shift_reg;
   assign timeout_valid = timeout_reg;
-  assign vote_mismatch = vote_mismatch_reg;
+  assign vote_mismatch_count = vote_mismatch_count_reg;
 
 endmodule

@@ -42,7 +42,7 @@ module msf_intake_port #(
     output                                         oow_valid,
     output                                         table_err_valid,
     output [                       `MSF_SEQ_W-1:0] table_err_seq,
-    output                                         vote_mismatch
+    output [              `MSF_VOTES_INTAKE_W-1:0] vote_mismatch_count
 );
 
   localparam SEQ_W = `MSF_SEQ_W;
@@ -58,6 +58,8 @@ module msf_intake_port #(
   localparam CLOSE_XINGS = `MSF_CYC_CLOSE / `MSF_XING_CYCLES;
   localparam [SEQ_W-1:0] CLOSE_DISTANCE = CLOSE_XINGS;
   localparam FIFO_DEPTH = `MSF_FIFO_DEPTH;
+  localparam NUM_VOTED = 3 + PORT_LAYERS + 3 + 1;
+  localparam VOTES_W = `MSF_VOTES_INTAKE_W;
   localparam PTR_W = `MSF_FIFO_PTR_W;
   localparam ESTIMATE_W = PTR_W + 2;
   localparam QUEUE_WRITES = 3;
@@ -162,9 +164,10 @@ module msf_intake_port #(
   // Voting
   wire    [                        2:0] close_mismatch;
   wire    [            PORT_LAYERS-1:0] open_mismatch;
-  wire                                  queue_mismatch;
+  wire    [                        2:0] queue_mismatch;
   wire                                  ready_mismatch;
-  reg                                   vote_mismatch_reg;
+  wire    [                VOTES_W-1:0] mismatch_sum;
+  reg     [                VOTES_W-1:0] vote_mismatch_count_reg;
 
   function [ENTRY_W-1:0] make_entry;
     input marker;
@@ -455,16 +458,16 @@ module msf_intake_port #(
       .WRITES (QUEUE_WRITES),
       .COUNT_W(WRITE_COUNT_W)
   ) u_queue (
-      .clk          (clk),
-      .rst          (rst),
-      .flush        (resync_load),
-      .wr_count     (slot_count[WRITE_COUNT_W-1:0]),
-      .wr_data      (slot_entry),
-      .rd_valid     (head_valid),
-      .rd_data      (head_entry),
-      .rd_pop       (head_pop),
-      .level        (queue_level),
-      .vote_mismatch(queue_mismatch)
+      .clk     (clk),
+      .rst     (rst),
+      .flush   (resync_load),
+      .wr_count(slot_count[WRITE_COUNT_W-1:0]),
+      .wr_data (slot_entry),
+      .rd_valid(head_valid),
+      .rd_data (head_entry),
+      .rd_pop  (head_pop),
+      .level   (queue_level),
+      .mismatch(queue_mismatch)
   );
 
   // Raise ready when every hit in flight and two markers still fit
@@ -489,17 +492,25 @@ module msf_intake_port #(
       .mismatch(ready_mismatch)
   );
 
+  // Count the corrected registers
+  msf_count_ones #(
+      .IN_W (NUM_VOTED),
+      .OUT_W(VOTES_W)
+  ) u_mismatch_count (
+      .bits ({ready_mismatch, queue_mismatch, open_mismatch, close_mismatch}),
+      .count(mismatch_sum)
+  );
+
   // Report mask words with a double error, with the crossing of the hit
   always @(posedge clk) begin
     if (rst) begin
       table_err_valid_reg <= 1'b0;
-      table_err_seq_reg   <= {SEQ_W{1'b0}};
-      vote_mismatch_reg   <= 1'b0;
+      table_err_seq_reg <= {SEQ_W{1'b0}};
+      vote_mismatch_count_reg <= {VOTES_W{1'b0}};
     end else begin
       table_err_valid_reg <= build_valid_reg && mask_rd_err && !resync_load;
-      table_err_seq_reg   <= build_seq_reg;
-      vote_mismatch_reg   <= (|close_mismatch) || (|open_mismatch) || queue_mismatch ||
-          ready_mismatch;
+      table_err_seq_reg <= build_seq_reg;
+      vote_mismatch_count_reg <= mismatch_sum;
     end
   end
 
@@ -511,6 +522,6 @@ module msf_intake_port #(
   assign oow_valid   = oow_valid_reg;
   assign table_err_valid = table_err_valid_reg;
   assign table_err_seq = table_err_seq_reg;
-  assign vote_mismatch = vote_mismatch_reg;
+  assign vote_mismatch_count = vote_mismatch_count_reg;
 
 endmodule

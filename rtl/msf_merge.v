@@ -66,7 +66,7 @@ module msf_merge #(
   reg     [         PORT_W-1:0] drop_robin_next;
   wire    [      NUM_VOTED-1:0] mismatch;
   reg     [          INC_W-1:0] vote_mismatch_count_reg;
-  reg     [          INC_W-1:0] mismatch_sum;
+  wire    [          INC_W-1:0] mismatch_sum;
   wire    [          SEQ_W-1:0] deadline_seq;
   wire    [          SEQ_W-1:0] deadline_distance;
   wire                          deadline;
@@ -96,14 +96,12 @@ module msf_merge #(
   reg                           drop_found;
   reg     [         PORT_W-1:0] drop_port;
   reg     [         PORT_W-1:0] rotated_drop;
-  reg     [          INC_W-1:0] parity_count;
+  wire    [          INC_W-1:0] parity_count;
   reg     [      NUM_PORTS-1:0] pop;
   reg     [        ENTRY_W-1:0] grant_entry;
   reg     [          SEQ_W-1:0] pend_distance;
   integer                       grant_step;
   integer                       drop_step;
-  integer                       parity_scan;
-  integer                       mismatch_scan;
   integer                       pop_scan;
   integer                       close_scan;
   integer                       pend_scan;
@@ -213,12 +211,13 @@ module msf_merge #(
   end
 
   // Count the parity errors, each popped in the cycle it is found
-  always @* begin
-    parity_count = {INC_W{1'b0}};
-    for (parity_scan = 0; parity_scan < NUM_PORTS; parity_scan = parity_scan + 1) begin
-      parity_count = parity_count + {{(INC_W - 1) {1'b0}}, parity_bad[parity_scan]};
-    end
-  end
+  msf_count_ones #(
+      .IN_W (NUM_PORTS),
+      .OUT_W(INC_W)
+  ) u_parity_count (
+      .bits (parity_bad),
+      .count(parity_count)
+  );
 
   // Pop heads
   always @* begin
@@ -385,12 +384,13 @@ module msf_merge #(
   );
 
   // Count the voted registers corrected in this cycle
-  always @* begin
-    mismatch_sum = {INC_W{1'b0}};
-    for (mismatch_scan = 0; mismatch_scan < NUM_VOTED; mismatch_scan = mismatch_scan + 1) begin
-      mismatch_sum = mismatch_sum + {{(INC_W - 1) {1'b0}}, mismatch[mismatch_scan]};
-    end
-  end
+  msf_count_ones #(
+      .IN_W (NUM_VOTED),
+      .OUT_W(INC_W)
+  ) u_mismatch_count (
+      .bits (mismatch),
+      .count(mismatch_sum)
+  );
 
   always @(posedge clk) begin
     if (rst) begin

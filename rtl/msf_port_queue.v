@@ -18,7 +18,7 @@ module msf_port_queue #(
     output [       WIDTH-1:0] rd_data,
     input                     rd_pop,
     output [         PTR_W:0] level,
-    output                    vote_mismatch
+    output [             2:0] mismatch
 );
 
   reg     [WIDTH-1:0] mem              [0:DEPTH-1];
@@ -28,7 +28,6 @@ module msf_port_queue #(
   reg     [PTR_W-1:0] rd_ptr_next;
   wire    [  PTR_W:0] level_reg;
   reg     [  PTR_W:0] level_next;
-  wire    [      2:0] mismatch;
   reg     [WIDTH-1:0] head_reg;
   reg     [WIDTH-1:0] head_next;
   wire    [PTR_W-1:0] second_ptr;
@@ -109,9 +108,8 @@ module msf_port_queue #(
     head_reg <= head_next;
   end
 
-  assign rd_valid      = (level_reg != {(PTR_W + 1) {1'b0}});
-  assign rd_data       = head_reg;
-  assign level         = level_reg;
-  assign vote_mismatch = |mismatch;
+  assign rd_valid = (level_reg != {(PTR_W + 1) {1'b0}});
+  assign rd_data  = head_reg;
+  assign level    = level_reg;
 
 endmodule

@@ -17,7 +17,7 @@ module msf_timer (
     output                                         init_busy,
     output [                       `MSF_SEQ_W-1:0] first_live,
     output [`MSF_HIST_DEPTH*`MSF_HIST_ENTRY_W-1:0] history,
-    output                                         vote_mismatch
+    output [               `MSF_VOTES_TIMER_W-1:0] vote_mismatch_count
 );
 
   localparam PHASE_W = `MSF_PHASE_W;
@@ -31,6 +31,8 @@ module msf_timer (
   localparam [PHASE_W-1:0] LAST_PHASE = `MSF_LAST_PHASE;
   localparam [SEQ_W-1:0] LAST_INIT_SEQ = `MSF_INIT_XINGS - 1;
   localparam [SEQ_W-1:0] FIRST_LIVE_RESET = `MSF_INIT_XINGS;
+  localparam NUM_VOTED = 8;
+  localparam VOTES_W = `MSF_VOTES_TIMER_W;
 
   wire    [       PHASE_W-1:0] phase_reg;
   wire                         xing_start_reg;
@@ -52,8 +54,9 @@ module msf_timer (
   reg     [HIST_W-ENTRY_W-1:0] history_kept;
   integer                      entry;
 
-  wire    [               7:0] mismatch;
-  reg                          vote_mismatch_reg;
+  wire    [     NUM_VOTED-1:0] mismatch;
+  wire    [       VOTES_W-1:0] mismatch_sum;
+  reg     [       VOTES_W-1:0] vote_mismatch_count_reg;
 
   wire                         last_phase = (phase_reg == LAST_PHASE);
 
@@ -207,12 +210,20 @@ module msf_timer (
       .mismatch(mismatch[7])
   );
 
-  // Report a corrected copy
+  // Count the corrected registers
+  msf_count_ones #(
+      .IN_W (NUM_VOTED),
+      .OUT_W(VOTES_W)
+  ) u_mismatch_count (
+      .bits (mismatch),
+      .count(mismatch_sum)
+  );
+
   always @(posedge clk) begin
     if (rst) begin
-      vote_mismatch_reg <= 1'b0;
+      vote_mismatch_count_reg <= {VOTES_W{1'b0}};
     end else begin
-      vote_mismatch_reg <= |mismatch;
+      vote_mismatch_count_reg <= mismatch_sum;
     end
   end
 
@@ -224,6 +235,6 @@ module msf_timer (
   assign init_busy = init_busy_reg;
   assign first_live = first_live_reg;
   assign history = history_reg;
-  assign vote_mismatch = vote_mismatch_reg;
+  assign vote_mismatch_count = vote_mismatch_count_reg;
 
 endmodule

@@ -47,6 +47,16 @@ module msf_top #(
   localparam COUNTERS_W = `MSF_NUM_COUNTERS * `MSF_CNT_W;
   localparam INC_W = `MSF_CNT_INC_W;
   localparam STEP_W = `MSF_CNT_STEP_W;
+  localparam TIMER_VOTES_W = `MSF_VOTES_TIMER_W;
+  localparam INTAKE_VOTES_W = `MSF_VOTES_INTAKE_W;
+  localparam HITBUF_VOTES_W = `MSF_VOTES_HITBUF_W;
+  localparam COLLECTOR_VOTES_W = `MSF_VOTES_COLLECTOR_W;
+  localparam FITTER_VOTES_W = `MSF_VOTES_FITTER_W;
+  localparam FRAMER_VOTES_W = `MSF_VOTES_FRAMER_W;
+  localparam CONFIG_VOTES_W = `MSF_VOTES_CONFIG_W;
+  localparam FCMD_VOTES_W = `MSF_VOTES_FCMD_W;
+  localparam WATCHDOG_VOTES_W = `MSF_VOTES_WATCHDOG_W;
+  localparam I2C_VOTES_W = `MSF_VOTES_I2C_W;
 
   // Crossing timer
   wire [`MSF_PHASE_W-1:0] phase;
@@ -86,7 +96,7 @@ module msf_top #(
   wire coef_rd_err;
   wire [INC_W-1:0] ecc_corrected;
   wire ecc_uncorrectable;
-  wire config_mismatch;
+  wire [CONFIG_VOTES_W-1:0] config_mismatch;
   wire [STEP_W-1:0] counters_mismatch;
   wire reg_wr_valid;
   wire reg_rd_valid;
@@ -95,7 +105,7 @@ module msf_top #(
   wire [7:0] reg_rd_data;
   wire reg_rd_done;
   wire i2c_timeout_valid;
-  wire i2c_mismatch;
+  wire [I2C_VOTES_W-1:0] i2c_mismatch;
   wire apply_accepted_valid;
   wire apply_refused_valid;
 
@@ -106,13 +116,13 @@ module msf_top #(
   wire [NUM_PORTS-1:0] late_valid;
   wire [NUM_PORTS*SEQ_W-1:0] late_seq;
   wire [NUM_PORTS-1:0] oow_valid;
-  wire [NUM_PORTS-1:0] intake_mismatch;
+  wire [NUM_PORTS*INTAKE_VOTES_W-1:0] intake_mismatch;
   wire [INC_W-1:0] merge_mismatch;
   wire [STEP_W-1:0] voter_mismatch;
-  wire hitbuf_mismatch;
-  wire collector_mismatch;
-  wire fitter_mismatch;
-  wire framer_mismatch;
+  wire [HITBUF_VOTES_W-1:0] hitbuf_mismatch;
+  wire [COLLECTOR_VOTES_W-1:0] collector_mismatch;
+  wire [FITTER_VOTES_W-1:0] fitter_mismatch;
+  wire [FRAMER_VOTES_W-1:0] framer_mismatch;
 
   // Merged stream
   wire vote_stall;
@@ -173,9 +183,9 @@ module msf_top #(
   wire [1:0] fcmd_dropped_count;
   wire orbit_valid;
   wire orbit_error_valid;
-  wire timer_vote_mismatch;
-  wire fcmd_vote_mismatch;
-  wire watchdog_vote_mismatch;
+  wire [TIMER_VOTES_W-1:0] timer_vote_mismatch;
+  wire [FCMD_VOTES_W-1:0] fcmd_vote_mismatch;
+  wire [WATCHDOG_VOTES_W-1:0] watchdog_vote_mismatch;
   wire cal_valid;
   wire [SEQ_W-1:0] cal_seq;
   wire slot_missing_valid;
@@ -187,8 +197,12 @@ module msf_top #(
   localparam VOTE_UNITS = `MSF_CNT_VOTES_COUNTERS - `MSF_CNT_VOTES_TIMER + 1;
   wire [`MSF_NUM_COUNTERS*STEP_W-1:0] counter_inc;
   wire [VOTE_UNITS*STEP_W-1:0] vote_inc;
+  reg [STEP_W-1:0] intake_votes;
   reg [STEP_W-1:0] vote_total;
   reg [STEP_W-1:0] vote_total_reg;
+  wire [STEP_W-1:0] late_count;
+  wire [STEP_W-1:0] oow_count;
+  wire [STEP_W-1:0] mask_err_count;
   wire [COUNTERS_W-1:0] counters;
 
   msf_timer u_timer (
@@ -206,7 +220,7 @@ module msf_top #(
       .init_busy(init_busy),
       .first_live(first_live),
       .history(history),
-      .vote_mismatch(timer_vote_mismatch)
+      .vote_mismatch_count(timer_vote_mismatch)
   );
 
   msf_fcmd u_fcmd (
@@ -231,7 +245,7 @@ module msf_top #(
       .dropped_count(fcmd_dropped_count),
       .orbit_valid(orbit_valid),
       .orbit_error_valid(orbit_error_valid),
-      .vote_mismatch(fcmd_vote_mismatch)
+      .vote_mismatch_count(fcmd_vote_mismatch)
   );
 
   msf_watchdog u_watchdog (
@@ -246,7 +260,7 @@ module msf_top #(
       .resync_load(resync_load),
       .watchdog_margin(watchdog_margin),
       .watchdog_resync_load(watchdog_resync_load),
-      .vote_mismatch(watchdog_vote_mismatch)
+      .vote_mismatch_count(watchdog_vote_mismatch)
   );
 
   // Resync by command or by the watchdog
@@ -267,7 +281,7 @@ module msf_top #(
       .reg_rd_data(reg_rd_data),
       .reg_rd_done(reg_rd_done),
       .timeout_valid(i2c_timeout_valid),
-      .vote_mismatch(i2c_mismatch)
+      .vote_mismatch_count(i2c_mismatch)
   );
 
   msf_config #(
@@ -321,7 +335,7 @@ module msf_top #(
       .scrub_enable(scrub_enable),
       .ecc_corrected(ecc_corrected),
       .ecc_uncorrectable(ecc_uncorrectable),
-      .vote_mismatch(config_mismatch)
+      .vote_mismatch_count(config_mismatch)
   );
 
   // Hit intake, one unit per port
@@ -363,7 +377,7 @@ module msf_top #(
           .oow_valid(oow_valid[port]),
           .table_err_valid(table_err_valid[port]),
           .table_err_seq(table_err_seq[port*SEQ_W+:SEQ_W]),
-          .vote_mismatch(intake_mismatch[port])
+          .vote_mismatch_count(intake_mismatch[port*INTAKE_VOTES_W+:INTAKE_VOTES_W])
       );
     end
   endgenerate
@@ -454,7 +468,7 @@ module msf_top #(
       .rd_centroid(hb_rd_centroid),
       .ovf_valid(hb_ovf_valid),
       .ovf_seq(hb_ovf_seq),
-      .vote_mismatch(hitbuf_mismatch)
+      .vote_mismatch_count(hitbuf_mismatch)
   );
 
   msf_collector #(
@@ -479,7 +493,7 @@ module msf_top #(
       .cand_bin(cand_bin),
       .cand_ovf_valid(cand_ovf_valid),
       .cand_ovf_seq(cand_ovf_seq),
-      .vote_mismatch(collector_mismatch)
+      .vote_mismatch_count(collector_mismatch)
   );
 
   msf_fitter #(
@@ -519,7 +533,7 @@ module msf_top #(
       .m_fit_seq(fit_seq),
       .m_fit_count(fit_count),
       .m_fit_segments(fit_segments),
-      .vote_mismatch(fitter_mismatch),
+      .vote_mismatch_count(fitter_mismatch),
       .table_err_valid(table_err_valid[NUM_PORTS+1]),
       .table_err_seq(table_err_seq[(NUM_PORTS+1)*SEQ_W+:SEQ_W])
   );
@@ -562,21 +576,34 @@ module msf_top #(
       .cal_valid(cal_valid),
       .cal_seq(cal_seq),
       .slot_missing_valid(slot_missing_valid),
-      .vote_mismatch(framer_mismatch),
+      .vote_mismatch_count(framer_mismatch),
       .m_link_data(m_link_data)
   );
 
-  // Count events per cycle
-  function automatic [STEP_W-1:0] count_ones;
-    input [NUM_PORTS-1:0] bits;
-    integer index;
-    begin
-      count_ones = {STEP_W{1'b0}};
-      for (index = 0; index < NUM_PORTS; index = index + 1) begin
-        count_ones = count_ones + {{(STEP_W - 1) {1'b0}}, bits[index]};
-      end
-    end
-  endfunction
+  // Count the port events of each cycle
+  msf_count_ones #(
+      .IN_W (NUM_PORTS),
+      .OUT_W(STEP_W)
+  ) u_late_count (
+      .bits (late_valid),
+      .count(late_count)
+  );
+
+  msf_count_ones #(
+      .IN_W (NUM_PORTS),
+      .OUT_W(STEP_W)
+  ) u_oow_count (
+      .bits (oow_valid),
+      .count(oow_count)
+  );
+
+  msf_count_ones #(
+      .IN_W (NUM_PORTS),
+      .OUT_W(STEP_W)
+  ) u_mask_err_count (
+      .bits (table_err_valid[NUM_PORTS-1:0]),
+      .count(mask_err_count)
+  );
 
   // Route events to counters
   function automatic [STEP_W-1:0] one_event;
@@ -593,8 +620,8 @@ module msf_top #(
     end
   endfunction
 
-  assign counter_inc[`MSF_CNT_LATE*STEP_W+:STEP_W] = count_ones(late_valid);
-  assign counter_inc[`MSF_CNT_OUT_OF_WINDOW*STEP_W+:STEP_W] = count_ones(oow_valid);
+  assign counter_inc[`MSF_CNT_LATE*STEP_W+:STEP_W] = late_count;
+  assign counter_inc[`MSF_CNT_OUT_OF_WINDOW*STEP_W+:STEP_W] = oow_count;
   assign counter_inc[`MSF_CNT_QUEUE_DROPS*STEP_W+:STEP_W] = one_event(queue_drop_valid);
   assign counter_inc[`MSF_CNT_HITBUF_OVF*STEP_W+:STEP_W] = one_event(hb_ovf_valid);
   assign counter_inc[`MSF_CNT_FORCED_CLOSES*STEP_W+:STEP_W] = one_event(forced_close_valid);
@@ -604,9 +631,11 @@ module msf_top #(
   assign counter_inc[`MSF_CNT_CELL_PARITY*STEP_W+:STEP_W] = cell_parity_count;
   assign counter_inc[`MSF_CNT_VOTE_MISMATCH*STEP_W+:STEP_W] = vote_total_reg;
   assign counter_inc[`MSF_CNT_ECC_CORRECTED*STEP_W+:STEP_W] = widen(ecc_corrected);
-  assign counter_inc[`MSF_CNT_ECC_UNCORRECTABLE*STEP_W+:STEP_W] = one_event(ecc_uncorrectable) +
-      count_ones(table_err_valid[NUM_PORTS-1:0]) + voter_table_err_count +
-      one_event(table_err_valid[NUM_PORTS+1]);
+  assign counter_inc[`MSF_CNT_ECC_UNCORRECTABLE*STEP_W+:STEP_W] = one_event(
+      ecc_uncorrectable
+  ) + mask_err_count + voter_table_err_count + one_event(
+      table_err_valid[NUM_PORTS+1]
+  );
   assign counter_inc[`MSF_CNT_APPLIES*STEP_W+:STEP_W] = one_event(apply_accepted_valid);
   assign counter_inc[`MSF_CNT_APPLIES_REFUSED*STEP_W+:STEP_W] = one_event(apply_refused_valid);
   assign counter_inc[`MSF_CNT_RESYNCS*STEP_W+:STEP_W] = one_event(fcmd_resync_load);
@@ -619,37 +648,45 @@ module msf_top #(
   assign counter_inc[`MSF_CNT_ORBIT_ERRORS*STEP_W+:STEP_W] = one_event(orbit_error_valid);
   assign counter_inc[`MSF_CNT_I2C_TIMEOUTS*STEP_W+:STEP_W] = one_event(i2c_timeout_valid);
 
-  // Count voting corrections per unit. The merge, voter, hit buffer and
-  // counters report how many of their voted registers were corrected.
-  assign vote_inc[(`MSF_CNT_VOTES_TIMER-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = one_event(
-      timer_vote_mismatch
-  );
-  assign vote_inc[(`MSF_CNT_VOTES_INTAKE-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = one_event(
-      |intake_mismatch
-  );
+  // Add the corrected-register counts of the intake ports
+  integer port_scan;
+
+  always @* begin
+    intake_votes = {STEP_W{1'b0}};
+    for (port_scan = 0; port_scan < NUM_PORTS; port_scan = port_scan + 1) begin
+      intake_votes = intake_votes +
+          {{(STEP_W - INTAKE_VOTES_W) {1'b0}}, intake_mismatch[port_scan*INTAKE_VOTES_W+:INTAKE_VOTES_W]};
+    end
+  end
+
+  // Route the corrected-register counts to the unit counters
+  assign vote_inc[(`MSF_CNT_VOTES_TIMER-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = {
+    {(STEP_W - TIMER_VOTES_W) {1'b0}}, timer_vote_mismatch
+  };
+  assign vote_inc[(`MSF_CNT_VOTES_INTAKE-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = intake_votes;
   assign vote_inc[(`MSF_CNT_VOTES_MERGE-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = widen(
       merge_mismatch
   );
   assign vote_inc[(`MSF_CNT_VOTES_VOTER-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = voter_mismatch +
-      one_event(hitbuf_mismatch);
-  assign vote_inc[(`MSF_CNT_VOTES_COLLECTOR-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = one_event(
-      collector_mismatch
-  );
-  assign vote_inc[(`MSF_CNT_VOTES_FITTER-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = one_event(
-      fitter_mismatch
-  );
-  assign vote_inc[(`MSF_CNT_VOTES_FRAMER-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = one_event(
-      framer_mismatch
-  );
-  assign vote_inc[(`MSF_CNT_VOTES_CONFIG-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = one_event(
-      config_mismatch
-  );
-  assign vote_inc[(`MSF_CNT_VOTES_FCMD-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = one_event(
-      fcmd_vote_mismatch || watchdog_vote_mismatch
-  );
-  assign vote_inc[(`MSF_CNT_VOTES_I2C-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = one_event(
-      i2c_mismatch
-  );
+      {{(STEP_W - HITBUF_VOTES_W) {1'b0}}, hitbuf_mismatch};
+  assign vote_inc[(`MSF_CNT_VOTES_COLLECTOR-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = {
+    {(STEP_W - COLLECTOR_VOTES_W) {1'b0}}, collector_mismatch
+  };
+  assign vote_inc[(`MSF_CNT_VOTES_FITTER-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = {
+    {(STEP_W - FITTER_VOTES_W) {1'b0}}, fitter_mismatch
+  };
+  assign vote_inc[(`MSF_CNT_VOTES_FRAMER-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = {
+    {(STEP_W - FRAMER_VOTES_W) {1'b0}}, framer_mismatch
+  };
+  assign vote_inc[(`MSF_CNT_VOTES_CONFIG-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = {
+    {(STEP_W - CONFIG_VOTES_W) {1'b0}}, config_mismatch
+  };
+  assign vote_inc[(`MSF_CNT_VOTES_FCMD-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] =
+      {{(STEP_W - FCMD_VOTES_W) {1'b0}}, fcmd_vote_mismatch} +
+      {{(STEP_W - WATCHDOG_VOTES_W) {1'b0}}, watchdog_vote_mismatch};
+  assign vote_inc[(`MSF_CNT_VOTES_I2C-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = {
+    {(STEP_W - I2C_VOTES_W) {1'b0}}, i2c_mismatch
+  };
   assign vote_inc[(`MSF_CNT_VOTES_COUNTERS-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] =
       counters_mismatch;
 
@@ -689,11 +726,7 @@ module msf_top #(
 
   // Pins and results whose units are not connected yet
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = &{
-    1'b0,
-    bcr_count,
-    scrub_enable
-  };
+  wire unused_inputs = &{1'b0, bcr_count, scrub_enable};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

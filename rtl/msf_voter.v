@@ -59,7 +59,8 @@ module msf_voter #(
   localparam GROUP_LANES = 8;
   localparam NUM_GROUPS = (NUM_SLOPES + GROUP_LANES - 1) / GROUP_LANES;
   localparam GROUP_W = 7;
-  localparam OWN_VOTED = 9;
+  localparam OWN_VOTED = 18;
+  localparam OWN_COUNT_W = $clog2(OWN_VOTED + 1);
 
   // Sweep credit, one every four cycles up to the hard limit
   localparam CREDIT_W = 7;
@@ -250,15 +251,15 @@ module msf_voter #(
   );
 
   // Carry the threshold of the cluster's bank
-  reg [THRESHOLD_W-1:0] read_threshold_reg;
-  reg [THRESHOLD_W-1:0] modify_threshold_reg;
-  reg [THRESHOLD_W-1:0] write_threshold_reg;
+  reg  [THRESHOLD_W-1:0] read_threshold_reg;
+  reg  [THRESHOLD_W-1:0] modify_threshold_reg;
+  reg  [THRESHOLD_W-1:0] write_threshold_reg;
   wire [THRESHOLD_W-1:0] cluster_threshold = threshold[s_clu_bank*THRESHOLD_W+:THRESHOLD_W];
 
   always @(posedge clk) begin
-    read_threshold_reg <= cluster_threshold;
+    read_threshold_reg   <= cluster_threshold;
     modify_threshold_reg <= read_threshold_reg;
-    write_threshold_reg <= modify_threshold_reg;
+    write_threshold_reg  <= modify_threshold_reg;
   end
 
   // Report a double error in an offset with the cluster's crossing, voted
@@ -284,22 +285,21 @@ module msf_voter #(
   wire [NUM_SLOPES-1:0] lane_mismatch;
   reg [NUM_GROUPS*GROUP_W-1:0] group_cell_next;
   reg [NUM_GROUPS*GROUP_W-1:0] group_pipe_next;
-  reg [NUM_GROUPS*GROUP_W-1:0] group_table_next;
-  reg [NUM_GROUPS*GROUP_W-1:0] group_vote_next;
-  reg [NUM_GROUPS*GROUP_W-1:0] group_cell_reg;
-  reg [NUM_GROUPS*GROUP_W-1:0] group_pipe_reg;
-  reg [NUM_GROUPS*GROUP_W-1:0] group_table_reg;
-  reg [NUM_GROUPS*GROUP_W-1:0] group_vote_reg;
-  reg [OWN_VOTED-1:0] own_mismatch_reg;
+  wire [NUM_GROUPS*GROUP_W-1:0] group_table_next;
+  wire [NUM_GROUPS*GROUP_W-1:0] group_vote_next;
+  wire [NUM_GROUPS*GROUP_W-1:0] group_cell_reg;
+  wire [NUM_GROUPS*GROUP_W-1:0] group_pipe_reg;
+  wire [NUM_GROUPS*GROUP_W-1:0] group_table_reg;
+  wire [NUM_GROUPS*GROUP_W-1:0] group_vote_reg;
+  wire [OWN_COUNT_W-1:0] own_votes_next;
+  wire [OWN_COUNT_W-1:0] own_votes_reg;
   integer group;
   integer member;
   integer lane_index;
 
   always @* begin
-    group_cell_next  = {NUM_GROUPS * GROUP_W{1'b0}};
-    group_pipe_next  = {NUM_GROUPS * GROUP_W{1'b0}};
-    group_table_next = {NUM_GROUPS * GROUP_W{1'b0}};
-    group_vote_next  = {NUM_GROUPS * GROUP_W{1'b0}};
+    group_cell_next = {NUM_GROUPS * GROUP_W{1'b0}};
+    group_pipe_next = {NUM_GROUPS * GROUP_W{1'b0}};
     for (group = 0; group < NUM_GROUPS; group = group + 1) begin
       for (member = 0; member < GROUP_LANES; member = member + 1) begin
         lane_index = group * GROUP_LANES + member;
@@ -308,47 +308,116 @@ module msf_voter #(
               {{(GROUP_W - CELL_COUNT_W) {1'b0}}, lane_cell_errors[lane_index*CELL_COUNT_W+:CELL_COUNT_W]};
           group_pipe_next[group*GROUP_W+:GROUP_W] = group_pipe_next[group*GROUP_W+:GROUP_W] +
               {{(GROUP_W - 2) {1'b0}}, lane_pipe_errors[lane_index*2+:2]};
-          group_table_next[group*GROUP_W+:GROUP_W] = group_table_next[group*GROUP_W+:GROUP_W] +
-              {{(GROUP_W - 1) {1'b0}}, lane_offset_error[lane_index]};
-          group_vote_next[group*GROUP_W+:GROUP_W] = group_vote_next[group*GROUP_W+:GROUP_W] +
-              {{(GROUP_W - 1) {1'b0}}, lane_mismatch[lane_index]};
         end
       end
     end
   end
 
-  always @(posedge clk) begin
-    if (rst) begin
-      group_cell_reg   <= {NUM_GROUPS * GROUP_W{1'b0}};
-      group_pipe_reg   <= {NUM_GROUPS * GROUP_W{1'b0}};
-      group_table_reg  <= {NUM_GROUPS * GROUP_W{1'b0}};
-      group_vote_reg   <= {NUM_GROUPS * GROUP_W{1'b0}};
-      own_mismatch_reg <= {OWN_VOTED{1'b0}};
-    end else begin
-      group_cell_reg   <= group_cell_next;
-      group_pipe_reg   <= group_pipe_next;
-      group_table_reg  <= group_table_next;
-      group_vote_reg   <= group_vote_next;
-      own_mismatch_reg <= mismatch;
+  // Count the offset errors and corrections of each group
+  genvar group_index;
+  generate
+    for (group_index = 0; group_index < NUM_GROUPS; group_index = group_index + 1) begin : gen_group
+      localparam FIRST_LANE = group_index * GROUP_LANES;
+      localparam MEMBERS = (NUM_SLOPES - FIRST_LANE < GROUP_LANES) ? NUM_SLOPES - FIRST_LANE : GROUP_LANES;
+
+      msf_count_ones #(
+          .IN_W (MEMBERS),
+          .OUT_W(GROUP_W)
+      ) u_table_count (
+          .bits (lane_offset_error[FIRST_LANE+:MEMBERS]),
+          .count(group_table_next[group_index*GROUP_W+:GROUP_W])
+      );
+
+      msf_count_ones #(
+          .IN_W (MEMBERS),
+          .OUT_W(GROUP_W)
+      ) u_vote_count (
+          .bits (lane_mismatch[FIRST_LANE+:MEMBERS]),
+          .count(group_vote_next[group_index*GROUP_W+:GROUP_W])
+      );
     end
-  end
+  endgenerate
+
+  // Count the corrections of the voter's own registers
+  msf_count_ones #(
+      .IN_W (OWN_VOTED),
+      .OUT_W(OWN_COUNT_W)
+  ) u_own_count (
+      .bits (mismatch),
+      .count(own_votes_next)
+  );
+
+  // Register the group sums, voted like the counters they feed
+  msf_tmr_reg #(
+      .WIDTH(NUM_GROUPS * GROUP_W)
+  ) u_group_cell (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(group_cell_next),
+      .q(group_cell_reg),
+      .mismatch(mismatch[9])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(NUM_GROUPS * GROUP_W)
+  ) u_group_pipe (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(group_pipe_next),
+      .q(group_pipe_reg),
+      .mismatch(mismatch[10])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(NUM_GROUPS * GROUP_W)
+  ) u_group_table (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(group_table_next),
+      .q(group_table_reg),
+      .mismatch(mismatch[11])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(NUM_GROUPS * GROUP_W)
+  ) u_group_vote (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(group_vote_next),
+      .q(group_vote_reg),
+      .mismatch(mismatch[12])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(OWN_COUNT_W)
+  ) u_own_votes (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(own_votes_next),
+      .q(own_votes_reg),
+      .mismatch(mismatch[13])
+  );
 
   // Sum the groups
-  reg [STEP_W-1:0] cell_total_next;
-  reg [STEP_W-1:0] pipe_total_next;
-  reg [STEP_W-1:0] table_total_next;
-  reg [STEP_W-1:0] vote_total_next;
-  reg [STEP_W-1:0] cell_total_reg;
-  reg [STEP_W-1:0] pipe_total_reg;
-  reg [STEP_W-1:0] table_total_reg;
-  reg [STEP_W-1:0] vote_total_reg;
-  integer own;
+  reg  [STEP_W-1:0] cell_total_next;
+  reg  [STEP_W-1:0] pipe_total_next;
+  reg  [STEP_W-1:0] table_total_next;
+  reg  [STEP_W-1:0] vote_total_next;
+  wire [STEP_W-1:0] cell_total_reg;
+  wire [STEP_W-1:0] pipe_total_reg;
+  wire [STEP_W-1:0] table_total_reg;
+  wire [STEP_W-1:0] vote_total_reg;
 
   always @* begin
     cell_total_next  = {STEP_W{1'b0}};
     pipe_total_next  = {STEP_W{1'b0}};
     table_total_next = {STEP_W{1'b0}};
-    vote_total_next  = {STEP_W{1'b0}};
+    vote_total_next  = {{(STEP_W - OWN_COUNT_W) {1'b0}}, own_votes_reg};
     for (group = 0; group < NUM_GROUPS; group = group + 1) begin
       cell_total_next = cell_total_next +
           {{(STEP_W - GROUP_W) {1'b0}}, group_cell_reg[group*GROUP_W+:GROUP_W]};
@@ -359,24 +428,52 @@ module msf_voter #(
       vote_total_next = vote_total_next +
           {{(STEP_W - GROUP_W) {1'b0}}, group_vote_reg[group*GROUP_W+:GROUP_W]};
     end
-    for (own = 0; own < OWN_VOTED; own = own + 1) begin
-      vote_total_next = vote_total_next + {{(STEP_W - 1) {1'b0}}, own_mismatch_reg[own]};
-    end
   end
 
-  always @(posedge clk) begin
-    if (rst) begin
-      cell_total_reg  <= {STEP_W{1'b0}};
-      pipe_total_reg  <= {STEP_W{1'b0}};
-      table_total_reg <= {STEP_W{1'b0}};
-      vote_total_reg  <= {STEP_W{1'b0}};
-    end else begin
-      cell_total_reg  <= cell_total_next;
-      pipe_total_reg  <= pipe_total_next;
-      table_total_reg <= table_total_next;
-      vote_total_reg  <= vote_total_next;
-    end
-  end
+  // Register the totals, voted like the counters they feed
+  msf_tmr_reg #(
+      .WIDTH(STEP_W)
+  ) u_cell_total (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(cell_total_next),
+      .q(cell_total_reg),
+      .mismatch(mismatch[14])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(STEP_W)
+  ) u_pipe_total (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(pipe_total_next),
+      .q(pipe_total_reg),
+      .mismatch(mismatch[15])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(STEP_W)
+  ) u_table_total (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(table_total_next),
+      .q(table_total_reg),
+      .mismatch(mismatch[16])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(STEP_W)
+  ) u_vote_total (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(vote_total_next),
+      .q(vote_total_reg),
+      .mismatch(mismatch[17])
+  );
 
   // One lane per slope bin
   genvar slope;

@@ -267,9 +267,27 @@ module msf_voter_lane #(
   wire new_parity = ^{modify_tag_reg, new_count, new_mask};
   wire [CELL_W-1:0] new_cell = {new_parity, modify_tag_reg, new_count, new_mask};
 
+  // Count the cells of the word with bad parity
+  wire [NUM_BANKS-1:0] bank_bad;
+  wire [CELL_COUNT_W-1:0] sweep_cell_errors;
+  genvar bank_index;
+
+  generate
+    for (bank_index = 0; bank_index < NUM_BANKS; bank_index = bank_index + 1) begin : gen_bank_check
+      assign bank_bad[bank_index] = ^base_word[bank_index*CELL_W+:CELL_W];
+    end
+  endgenerate
+
+  msf_count_ones #(
+      .IN_W (NUM_BANKS),
+      .OUT_W(CELL_COUNT_W)
+  ) u_sweep_count (
+      .bits (bank_bad),
+      .count(sweep_cell_errors)
+  );
+
   // Rebuild the word, clearing bad cells and cells of crossings that are not open
   reg [WORD_W-1:0] write_data_next;
-  reg [CELL_COUNT_W-1:0] sweep_cell_errors;
   reg [CELL_W-1:0] bank_cell;
   reg bank_cell_good;
   reg bank_cell_open;
@@ -277,7 +295,6 @@ module msf_voter_lane #(
 
   always @* begin
     write_data_next = {WORD_W{1'b0}};
-    sweep_cell_errors = {CELL_COUNT_W{1'b0}};
     bank_cell = {CELL_W{1'b0}};
     bank_cell_good = 1'b0;
     bank_cell_open = 1'b0;
@@ -286,7 +303,6 @@ module msf_voter_lane #(
       bank_cell_good = ~^bank_cell;
       bank_cell_open = (bank_cell[TAG_LSB+:TAG_W] == open_tag_first[bank*TAG_W+:TAG_W]) ||
           (bank_cell[TAG_LSB+:TAG_W] == open_tag_second[bank*TAG_W+:TAG_W]);
-      sweep_cell_errors = sweep_cell_errors + {{(CELL_COUNT_W - 1) {1'b0}}, !bank_cell_good};
       case (modify_kind_reg)
         KIND_VOTE: begin
           if (bank[BANK_W-1:0] == modify_bank_reg) begin

@@ -3,24 +3,26 @@
 `include "msf_defs.vh"
 
 module msf_watchdog (
-    input                     clk,
-    input                     rst,
-    input  [`MSF_PHASE_W-1:0] phase,
-    input                     xing_start,
-    input  [  `MSF_SEQ_W-1:0] seq,
-    input                     init_busy,
-    input  [  `MSF_SEQ_W-1:0] closed_through,
-    input                     slot_missing_valid,
-    input                     resync_load,
-    input  [             7:0] watchdog_margin,
-    output                    watchdog_resync_load,
-    output                    vote_mismatch
+    input                              clk,
+    input                              rst,
+    input  [         `MSF_PHASE_W-1:0] phase,
+    input                              xing_start,
+    input  [           `MSF_SEQ_W-1:0] seq,
+    input                              init_busy,
+    input  [           `MSF_SEQ_W-1:0] closed_through,
+    input                              slot_missing_valid,
+    input                              resync_load,
+    input  [                      7:0] watchdog_margin,
+    output                             watchdog_resync_load,
+    output [`MSF_VOTES_WATCHDOG_W-1:0] vote_mismatch_count
 );
 
   localparam PHASE_W = `MSF_PHASE_W;
   localparam SEQ_W = `MSF_SEQ_W;
   localparam MARGIN_W = 8;
   localparam LAG_W = SEQ_W + 1;
+  localparam NUM_VOTED = 5;
+  localparam VOTES_W = `MSF_VOTES_WATCHDOG_W;
   localparam [PHASE_W-1:0] LAST_PHASE = `MSF_LAST_PHASE;
   localparam [PHASE_W-1:0] ACTION_PHASE = `MSF_LAST_PHASE - 1;
 
@@ -28,28 +30,29 @@ module msf_watchdog (
   localparam [LAG_W:0] DEADLINE_XINGS = `MSF_CYC_DEADLINE / `MSF_XING_CYCLES;
   localparam [LAG_W-1:0] LAG_MAX = {LAG_W{1'b1}};
 
-  wire [LAG_W-1:0] lag_reg;
-  wire [SEQ_W-1:0] closed_prev_reg;
-  wire [      1:0] rebase_reg;
-  wire             missing_reg;
-  wire             stall_reg;
-  wire             resync_reg;
+  wire [    LAG_W-1:0] lag_reg;
+  wire [    SEQ_W-1:0] closed_prev_reg;
+  wire [          1:0] rebase_reg;
+  wire                 missing_reg;
+  wire                 stall_reg;
+  wire                 resync_reg;
 
-  reg  [LAG_W-1:0] lag_next;
-  reg  [      1:0] rebase_next;
-  reg              missing_next;
-  reg              stall_next;
-  reg              resync_next;
+  reg  [    LAG_W-1:0] lag_next;
+  reg  [          1:0] rebase_next;
+  reg                  missing_next;
+  reg                  stall_next;
+  reg                  resync_next;
 
-  wire [      4:0] mismatch;
-  reg              vote_mismatch_reg;
+  wire [NUM_VOTED-1:0] mismatch;
+  wire [  VOTES_W-1:0] mismatch_sum;
+  reg  [  VOTES_W-1:0] vote_mismatch_count_reg;
 
   // Lag of the oldest open crossing behind the current one
-  wire [SEQ_W-1:0] advance = closed_through - closed_prev_reg;
-  wire [SEQ_W-1:0] lag_short = seq - closed_through;
-  wire [  LAG_W:0] lag_sum = {1'b0, lag_reg} + {{LAG_W{1'b0}}, xing_start};
-  wire [  LAG_W:0] lag_step = lag_sum - {2'b00, advance};
-  reg  [LAG_W-1:0] lag_now;
+  wire [    SEQ_W-1:0] advance = closed_through - closed_prev_reg;
+  wire [    SEQ_W-1:0] lag_short = seq - closed_through;
+  wire [      LAG_W:0] lag_sum = {1'b0, lag_reg} + {{LAG_W{1'b0}}, xing_start};
+  wire [      LAG_W:0] lag_step = lag_sum - {2'b00, advance};
+  reg  [    LAG_W-1:0] lag_now;
 
   // Rebuild the lag from the 8-bit difference while it is known to be short. Elsewhere it is
   // followed step by step, because a margin of up to 255 crossings lets it pass 127.
@@ -150,16 +153,24 @@ module msf_watchdog (
       .mismatch(mismatch[4])
   );
 
-  // Report a corrected copy
+  // Count the corrected registers
+  msf_count_ones #(
+      .IN_W (NUM_VOTED),
+      .OUT_W(VOTES_W)
+  ) u_mismatch_count (
+      .bits (mismatch),
+      .count(mismatch_sum)
+  );
+
   always @(posedge clk) begin
     if (rst) begin
-      vote_mismatch_reg <= 1'b0;
+      vote_mismatch_count_reg <= {VOTES_W{1'b0}};
     end else begin
-      vote_mismatch_reg <= |mismatch;
+      vote_mismatch_count_reg <= mismatch_sum;
     end
   end
 
   assign watchdog_resync_load = resync_reg;
-  assign vote_mismatch = vote_mismatch_reg;
+  assign vote_mismatch_count  = vote_mismatch_count_reg;
 
 endmodule

@@ -321,6 +321,7 @@ module msf_upset #(
   localparam int CentW = StripW + 3;
   localparam int OffsetW = StripW + 4;
   localparam int BinW = $clog2(NUM_BINS);
+  localparam int VoterGroupsW = 7 * ((NUM_SLOPES + 7) / 8);
   localparam int MaskWords = 2 * NUM_LAYERS * NUM_STRIPS / 32;
   localparam int OffsetWords = 2 * NUM_LAYERS * NUM_SLOPES;
   localparam int CoefWords = 2 * (1 << NUM_LAYERS);
@@ -560,6 +561,15 @@ module msf_upset #(
     add_voted("u_voter", "u_seq_pipe", 32);
     add_voted("u_voter", "u_close_pipe", 36);
     add_voted("u_voter", "u_table_err", 9);
+    add_voted("u_voter", "u_group_cell", VoterGroupsW);
+    add_voted("u_voter", "u_group_pipe", VoterGroupsW);
+    add_voted("u_voter", "u_group_table", VoterGroupsW);
+    add_voted("u_voter", "u_group_vote", VoterGroupsW);
+    add_voted("u_voter", "u_own_votes", 5);
+    add_voted("u_voter", "u_cell_total", 10);
+    add_voted("u_voter", "u_pipe_total", 10);
+    add_voted("u_voter", "u_table_total", 10);
+    add_voted("u_voter", "u_vote_total", 10);
     add_voted("u_lane", "u_offer_valid", 1, NUM_SLOPES);
     add_voted("u_hitbuf", "u_overflow", 9);
 

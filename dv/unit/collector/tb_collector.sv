@@ -1,5 +1,7 @@
 // Collector unit testbench
 
+`include "msf_defs.vh"
+
 module tb_collector #(
     parameter NUM_LAYERS = 8,
     parameter NUM_SLOPES = 64,
@@ -73,7 +75,7 @@ module tb_collector #(
   wire [K*BIN_W-1:0] cand_bin;
   wire cand_ovf_valid;
   wire [7:0] cand_ovf_seq;
-  wire vote_mismatch;
+  wire [`MSF_VOTES_COLLECTOR_W-1:0] vote_mismatch_count;
 
   always #5 clk = ~clk;
 
@@ -83,23 +85,23 @@ module tb_collector #(
       .NUM_BINS    (NUM_BINS),
       .NUM_SEGMENTS(NUM_SEGMENTS)
   ) dut (
-      .clk           (clk),
-      .rst           (rst),
-      .resync_load   (resync_load),
-      .s_offer_valid (offer_valid),
-      .s_offer_seq   (offer_seq),
-      .s_offer_bin   (offer_bin),
-      .s_offer_mask  (offer_mask),
-      .s_offer_count (offer_count),
-      .s_close_valid (close_valid),
-      .s_close_seq   (close_seq),
-      .cand_rd_seq   (rd_seq),
-      .cand_valid    (cand_valid),
-      .cand_slope    (cand_slope),
-      .cand_bin      (cand_bin),
-      .cand_ovf_valid(cand_ovf_valid),
-      .cand_ovf_seq  (cand_ovf_seq),
-      .vote_mismatch (vote_mismatch)
+      .clk                (clk),
+      .rst                (rst),
+      .resync_load        (resync_load),
+      .s_offer_valid      (offer_valid),
+      .s_offer_seq        (offer_seq),
+      .s_offer_bin        (offer_bin),
+      .s_offer_mask       (offer_mask),
+      .s_offer_count      (offer_count),
+      .s_close_valid      (close_valid),
+      .s_close_seq        (close_seq),
+      .cand_rd_seq        (rd_seq),
+      .cand_valid         (cand_valid),
+      .cand_slope         (cand_slope),
+      .cand_bin           (cand_bin),
+      .cand_ovf_valid     (cand_ovf_valid),
+      .cand_ovf_seq       (cand_ovf_seq),
+      .vote_mismatch_count(vote_mismatch_count)
   );
 
   // Testbench state
@@ -140,7 +142,7 @@ module tb_collector #(
   int mismatches = 0;
 
   always @(posedge clk) begin
-    if (!rst && vote_mismatch) mismatches++;
+    if (!rst) mismatches += int'(vote_mismatch_count);
   end
 
   // Read presented in the previous tick

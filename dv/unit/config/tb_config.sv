@@ -106,7 +106,7 @@ module tb_config
   logic scrub_enable;
   logic [`MSF_CNT_INC_W-1:0] ecc_corrected;
   logic ecc_uncorrectable;
-  logic vote_mismatch;
+  logic [`MSF_VOTES_CONFIG_W-1:0] vote_mismatch_count;
 
   int cyc;
   int xing;
@@ -165,7 +165,7 @@ module tb_config
       .scrub_enable(scrub_enable),
       .ecc_corrected(ecc_corrected),
       .ecc_uncorrectable(ecc_uncorrectable),
-      .vote_mismatch(vote_mismatch)
+      .vote_mismatch_count(vote_mismatch_count)
   );
 
   // Fixed counter values for register reads
@@ -1055,7 +1055,7 @@ module tb_config
     if (!rst) begin
       corrected_seen <= corrected_seen + int'(ecc_corrected);
       uncorrectable_seen <= uncorrectable_seen + int'(ecc_uncorrectable);
-      mismatch_seen <= mismatch_seen + int'(vote_mismatch);
+      mismatch_seen <= mismatch_seen + int'(vote_mismatch_count);
     end
   end
 

@@ -66,7 +66,7 @@ module tb_fcmd #(
   wire init_busy;
   wire [7:0] first_live;
   wire [127:0] history;
-  wire timer_mismatch;
+  wire [`MSF_VOTES_TIMER_W-1:0] timer_mismatch;
   wire bcr_load;
   wire apply_receive;
   wire apply_load;
@@ -80,8 +80,8 @@ module tb_fcmd #(
   wire [1:0] dropped_count;
   wire orbit_valid;
   wire orbit_error_valid;
-  wire fcmd_mismatch;
-  wire watchdog_mismatch;
+  wire [`MSF_VOTES_FCMD_W-1:0] fcmd_mismatch;
+  wire [`MSF_VOTES_WATCHDOG_W-1:0] watchdog_mismatch;
 
   msf_timer u_timer (
       .clk(clk),
@@ -98,7 +98,7 @@ module tb_fcmd #(
       .init_busy(init_busy),
       .first_live(first_live),
       .history(history),
-      .vote_mismatch(timer_mismatch)
+      .vote_mismatch_count(timer_mismatch)
   );
 
   msf_fcmd dut (
@@ -123,7 +123,7 @@ module tb_fcmd #(
       .dropped_count(dropped_count),
       .orbit_valid(orbit_valid),
       .orbit_error_valid(orbit_error_valid),
-      .vote_mismatch(fcmd_mismatch)
+      .vote_mismatch_count(fcmd_mismatch)
   );
 
   msf_watchdog u_watchdog (
@@ -138,7 +138,7 @@ module tb_fcmd #(
       .resync_load(resync_load),
       .watchdog_margin(watchdog_margin),
       .watchdog_resync_load(watchdog_resync_load),
-      .vote_mismatch(watchdog_mismatch)
+      .vote_mismatch_count(watchdog_mismatch)
   );
 
   // Codeword table built from the interface specification
@@ -349,7 +349,7 @@ module tb_fcmd #(
       if (watchdog_resync_load != exp_watchdog.exists(cycle)) begin
         fail($sformatf("watchdog resync_load %0b", watchdog_resync_load));
       end
-      if (timer_mismatch || fcmd_mismatch || watchdog_mismatch) fail("vote mismatch without upset");
+      if (|{timer_mismatch, fcmd_mismatch, watchdog_mismatch}) fail("vote mismatch without upset");
 
       // Events for the counters
       observed[EV_RESYNCS] += int'(fcmd_resync_load);

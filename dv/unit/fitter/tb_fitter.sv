@@ -281,7 +281,7 @@ module tb_fitter;
   logic table_err_valid;
   logic [`MSF_SEQ_W-1:0] table_err_seq;
   logic resync_load;
-  logic vote_mismatch;
+  logic [`MSF_VOTES_FITTER_W-1:0] vote_mismatch_count;
   logic m_fit_valid;
   logic [`MSF_SEQ_W-1:0] m_fit_seq;
   logic [`MSF_SEG_COUNT_W-1:0] m_fit_count;
@@ -296,37 +296,37 @@ module tb_fitter;
       .LINK_W      (LINK_W),
       .HB_SLOTS    (HB_SLOTS)
   ) u_fitter (
-      .clk           (clk),
-      .rst           (rst),
-      .resync_load   (resync_load),
-      .phase         (phase),
-      .seq           (seq),
-      .xing_bank     (xing_bank),
-      .cand_rd_seq   (cand_rd_seq),
-      .cand_valid    (cand_valid),
-      .cand_slope    (cand_slope),
-      .cand_bin      (cand_bin),
-      .hb_rd_seq     (hb_rd_seq),
-      .hb_rd_valid   (hb_rd_valid),
-      .hb_rd_centroid(hb_rd_centroid),
-      .coef_rd_valid (coef_rd_valid),
-      .coef_rd_bank  (coef_rd_bank),
-      .coef_rd_mask  (coef_rd_mask),
-      .coef_rd_data  (coef_rd_data),
-      .coef_rd_err   (coef_rd_err),
-      .offsets       (offsets),
-      .z_pos         (z_pos),
-      .road_width    (road_width),
-      .min_layers    (min_layers),
-      .qual_layers   (qual_layers),
-      .qual_chi2     (qual_chi2),
-      .m_fit_valid   (m_fit_valid),
-      .m_fit_seq     (m_fit_seq),
-      .m_fit_count   (m_fit_count),
-      .m_fit_segments(m_fit_segments),
-      .table_err_valid(table_err_valid),
-      .table_err_seq (table_err_seq),
-      .vote_mismatch (vote_mismatch)
+      .clk                (clk),
+      .rst                (rst),
+      .resync_load        (resync_load),
+      .phase              (phase),
+      .seq                (seq),
+      .xing_bank          (xing_bank),
+      .cand_rd_seq        (cand_rd_seq),
+      .cand_valid         (cand_valid),
+      .cand_slope         (cand_slope),
+      .cand_bin           (cand_bin),
+      .hb_rd_seq          (hb_rd_seq),
+      .hb_rd_valid        (hb_rd_valid),
+      .hb_rd_centroid     (hb_rd_centroid),
+      .coef_rd_valid      (coef_rd_valid),
+      .coef_rd_bank       (coef_rd_bank),
+      .coef_rd_mask       (coef_rd_mask),
+      .coef_rd_data       (coef_rd_data),
+      .coef_rd_err        (coef_rd_err),
+      .offsets            (offsets),
+      .z_pos              (z_pos),
+      .road_width         (road_width),
+      .min_layers         (min_layers),
+      .qual_layers        (qual_layers),
+      .qual_chi2          (qual_chi2),
+      .m_fit_valid        (m_fit_valid),
+      .m_fit_seq          (m_fit_seq),
+      .m_fit_count        (m_fit_count),
+      .m_fit_segments     (m_fit_segments),
+      .table_err_valid    (table_err_valid),
+      .table_err_seq      (table_err_seq),
+      .vote_mismatch_count(vote_mismatch_count)
   );
 
   // Resync acting at the start of crossing resync_xing
@@ -345,7 +345,7 @@ module tb_fitter;
   int mismatches = 0;
 
   always @(posedge clk) begin
-    if (!rst && vote_mismatch) mismatches++;
+    if (!rst) mismatches += int'(vote_mismatch_count);
   end
 
   // Flip one bit of one copy of a voted register

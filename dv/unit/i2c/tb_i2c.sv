@@ -51,7 +51,7 @@ module tb_i2c #(
   logic [7:0] reg_rd_data = 8'd0;
   logic reg_rd_done = 1'b0;
   wire timeout_valid;
-  wire vote_mismatch;
+  wire [`MSF_VOTES_I2C_W-1:0] vote_mismatch_count;
 
   always #5 clk = ~clk;
 
@@ -73,21 +73,21 @@ module tb_i2c #(
   end
 
   msf_i2c_target dut (
-      .clk          (clk),
-      .rst          (rst),
-      .init_busy    (init_busy),
-      .i2c_scl      (pin_scl),
-      .i2c_sda      (pin_sda),
-      .i2c_sda_oe   (i2c_sda_oe),
-      .i2c_addr     (target_address),
-      .reg_wr_valid (reg_wr_valid),
-      .reg_rd_valid (reg_rd_valid),
-      .reg_addr     (reg_addr),
-      .reg_wr_data  (reg_wr_data),
-      .reg_rd_data  (reg_rd_data),
-      .reg_rd_done  (reg_rd_done),
-      .timeout_valid(timeout_valid),
-      .vote_mismatch(vote_mismatch)
+      .clk                (clk),
+      .rst                (rst),
+      .init_busy          (init_busy),
+      .i2c_scl            (pin_scl),
+      .i2c_sda            (pin_sda),
+      .i2c_sda_oe         (i2c_sda_oe),
+      .i2c_addr           (target_address),
+      .reg_wr_valid       (reg_wr_valid),
+      .reg_rd_valid       (reg_rd_valid),
+      .reg_addr           (reg_addr),
+      .reg_wr_data        (reg_wr_data),
+      .reg_rd_data        (reg_rd_data),
+      .reg_rd_done        (reg_rd_done),
+      .timeout_valid      (timeout_valid),
+      .vote_mismatch_count(vote_mismatch_count)
   );
 
   int cycle = 0;
@@ -159,7 +159,7 @@ module tb_i2c #(
         timeouts_seen++;
         last_timeout = cycle;
       end
-      if (vote_mismatch) mismatches_seen++;
+      mismatches_seen += int'(vote_mismatch_count);
     end
   end
 

@@ -86,8 +86,8 @@ build.
   address with auto-increment, timeout) on the register map, and a C register
   header in `sw/msf_regs.h`.
 - Triple-voted control state with writeback every cycle in every unit, each
-  copy kept as its own instance through synthesis, and per-unit mismatch
-  counters.
+  copy kept as its own instance through synthesis, and per-unit counters of
+  every register corrected.
 - SECDED strip masks, offsets and coefficient sets of both banks, corrected
   on every datapath read, with a background scrub and corrected and
   uncorrectable counters.
@@ -204,13 +204,6 @@ reports them without failing. Nothing here fails CI.
   limit, and the loss run fails on any such cycle.
 - In the merge a close marker at a port head costs that port one pop cycle, so
   a single busy port loses about one cluster cycle per crossing.
-- The voter's per-group and total count registers, which carry
-  `PIPE_PARITY_DROPS`, `CELL_PARITY_ERRORS` and the voter's share of
-  `ECC_UNCORRECTABLE` and `VOTES_VOTER` to the counters, are not voted. An
-  upset there changes one count and nothing else.
-- `VOTES_MERGE`, `VOTES_VOTER` and `VOTES_COUNTERS` count every register
-  corrected, while the other `VOTES_` counters still count cycles, so two
-  upsets in one other unit in the same cycle count once.
 - A cluster dropped after its crossing's frame has left (possible only under
   sustained overload) is counted but flags no frame.
 - Coverage and formal targets are not yet part of the flow, and `make pnr` has
