@@ -11,7 +11,7 @@ smtbmc yices
 
 [script]
 plugin -i slang
-read_slang --top msf_m40_miter -I . msf_i2c_target.v mutant/msf_i2c_target.v msf_i2c_filter.v msf_sync.v msf_tmr_reg.v msf_tmr_copy.v M40.sv
+read_slang --top msf_m40_miter -I . msf_i2c_target.v mutant/msf_i2c_target.v msf_i2c_filter.v msf_sync.v msf_tmr_reg.v msf_tmr_copy.v msf_count_ones.v M40.sv
 hierarchy -top msf_m40_miter
 proc
 flatten
@@ -24,5 +24,6 @@ rtl/msf_i2c_filter.v
 rtl/msf_sync.v
 rtl/msf_tmr_reg.v
 rtl/msf_tmr_copy.v
+rtl/msf_count_ones.v
 dv/mutants/M40.sv
 mutant/msf_i2c_target.v build/mutants/M40/msf_i2c_target.v

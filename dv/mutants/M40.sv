@@ -22,14 +22,14 @@ module msf_m40_miter (
   wire [ADDR_W-1:0] gold_addr;
   wire [       7:0] gold_wr_data;
   wire              gold_timeout_valid;
-  wire              gold_vote_mismatch;
+  wire [`MSF_VOTES_I2C_W-1:0] gold_vote_mismatch;
   wire              gate_sda_oe;
   wire              gate_wr_valid;
   wire              gate_rd_valid;
   wire [ADDR_W-1:0] gate_addr;
   wire [       7:0] gate_wr_data;
   wire              gate_timeout_valid;
-  wire              gate_vote_mismatch;
+  wire [`MSF_VOTES_I2C_W-1:0] gate_vote_mismatch;
 
   // Original and mutated target on the same inputs
   msf_i2c_target gold (
@@ -47,7 +47,7 @@ module msf_m40_miter (
       .reg_rd_data  (reg_rd_data),
       .reg_rd_done  (reg_rd_done),
       .timeout_valid(gold_timeout_valid),
-      .vote_mismatch(gold_vote_mismatch)
+      .vote_mismatch_count(gold_vote_mismatch)
   );
 
   msf_i2c_target_mutant gate (
@@ -65,7 +65,7 @@ module msf_m40_miter (
       .reg_rd_data  (reg_rd_data),
       .reg_rd_done  (reg_rd_done),
       .timeout_valid(gate_timeout_valid),
-      .vote_mismatch(gate_vote_mismatch)
+      .vote_mismatch_count(gate_vote_mismatch)
   );
 
   // Mark the cycles after the first reset
@@ -117,7 +117,7 @@ module msf_m40_miter (
       assert (gold.strap_valid_reg == gate.strap_valid_reg);
       assert (gold.strap_address_reg == gate.strap_address_reg);
       assert (gold.strap_prev_reg == gate.strap_prev_reg);
-      assert (gold.vote_mismatch_reg == gate.vote_mismatch_reg);
+      assert (gold.vote_mismatch_count_reg == gate.vote_mismatch_count_reg);
       assert (gold.u_sync.meta_reg == gate.u_sync.meta_reg);
       assert (gold.u_sync.sync_reg == gate.u_sync.sync_reg);
       assert (gold.u_strap_sync.meta_reg == gate.u_strap_sync.meta_reg);

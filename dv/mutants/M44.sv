@@ -28,11 +28,11 @@ module msf_m44_miter (
   wire               init_busy;
   wire [  SEQ_W-1:0] first_live;
   wire [ HIST_W-1:0] history;
-  wire               timer_vote_mismatch;
+  wire [`MSF_VOTES_TIMER_W-1:0] timer_vote_mismatch;
   wire               gold_resync_load;
-  wire               gold_vote_mismatch;
+  wire [`MSF_VOTES_WATCHDOG_W-1:0] gold_vote_mismatch;
   wire               gate_resync_load;
-  wire               gate_vote_mismatch;
+  wire [`MSF_VOTES_WATCHDOG_W-1:0] gate_vote_mismatch;
 
   // The timer drives both copies, as in the top level. Its resync input is
   // left free, which also covers the watchdog's own resync fed back to it.
@@ -51,7 +51,7 @@ module msf_m44_miter (
       .init_busy    (init_busy),
       .first_live   (first_live),
       .history      (history),
-      .vote_mismatch(timer_vote_mismatch)
+      .vote_mismatch_count(timer_vote_mismatch)
   );
 
   // Original and mutated watchdog on the same inputs
@@ -67,7 +67,7 @@ module msf_m44_miter (
       .resync_load         (resync_load),
       .watchdog_margin     (watchdog_margin),
       .watchdog_resync_load(gold_resync_load),
-      .vote_mismatch       (gold_vote_mismatch)
+      .vote_mismatch_count (gold_vote_mismatch)
   );
 
   msf_watchdog_mutant gate (
@@ -82,7 +82,7 @@ module msf_m44_miter (
       .resync_load         (resync_load),
       .watchdog_margin     (watchdog_margin),
       .watchdog_resync_load(gate_resync_load),
-      .vote_mismatch       (gate_vote_mismatch)
+      .vote_mismatch_count (gate_vote_mismatch)
   );
 
   // Mark the cycles after the first reset
@@ -117,7 +117,7 @@ module msf_m44_miter (
       assert (gold.missing_reg == gate.missing_reg);
       assert (gold.stall_reg == gate.stall_reg);
       assert (gold.resync_reg == gate.resync_reg);
-      assert (gold.vote_mismatch_reg == gate.vote_mismatch_reg);
+      assert (gold.vote_mismatch_count_reg == gate.vote_mismatch_count_reg);
       assert (gold.lag_reg == gate.lag_reg || init_busy);
     end
   end
