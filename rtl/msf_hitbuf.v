@@ -12,6 +12,7 @@ module msf_hitbuf #(
 ) (
     input                                   clk,
     input                                   rst,
+    input                                   resync_load,
     input                                   xing_start,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the bank bits of the crossing numbers select storage.
@@ -50,7 +51,11 @@ module msf_hitbuf #(
   wire wr_cleared = xing_start && wr_bank == start_bank;
   wire [FILL_W-1:0] wr_fill = wr_cleared ? {FILL_W{1'b0}} : layer_fill[s_clu_layer*FILL_W+:FILL_W];
   wire wr_room = wr_fill < FILL_FULL;
-  wire wr_en = s_clu_valid && wr_room;
+
+  // Drop the cluster in the merge output with a resync, because its crossing
+  // is discarded and must be neither stored nor counted.
+  wire wr_valid = s_clu_valid && !resync_load;
+  wire wr_en = wr_valid && wr_room;
   wire [SLOT_W-1:0] wr_slot = wr_fill[SLOT_W-1:0];
 
   genvar gl;
@@ -74,7 +79,7 @@ module msf_hitbuf #(
             fill_reg[start_bank] <= {FILL_W{1'b0}};
           end
           if (layer_wr_en) begin
-            fill_reg[wr_bank] <= wr_fill + 1'b1;
+            fill_reg[wr_bank] <= wr_fill + {{(FILL_W - 1) {1'b0}}, 1'b1};
           end
         end
       end
@@ -128,7 +133,7 @@ module msf_hitbuf #(
       .clk(clk),
       .rst(rst),
       .en(1'b1),
-      .d({s_clu_valid && !wr_room, s_clu_seq}),
+      .d({wr_valid && !wr_room, s_clu_seq}),
       .q({ovf_valid_reg, ovf_seq_reg}),
       .mismatch(ovf_mismatch)
   );

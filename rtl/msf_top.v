@@ -443,6 +443,7 @@ module msf_top #(
   ) u_hitbuf (
       .clk(clk),
       .rst(rst),
+      .resync_load(resync_load),
       .xing_start(xing_start),
       .seq(seq),
       .s_clu_valid(clu_valid),

@@ -9,6 +9,7 @@ module msf_hitbuf_checker #(
 ) (
     input logic                           clk,
     input logic                           rst,
+    input logic                           resync_load,
     input logic [         `MSF_SEQ_W-1:0] seq,
     input logic                           s_clu_valid,
     input logic [         `MSF_SEQ_W-1:0] s_clu_seq,
@@ -34,12 +35,13 @@ module msf_hitbuf_checker #(
   // Overflow reports
   a_overflow_reported :
   assert property (@(posedge clk) disable iff (rst)
-      s_clu_valid && !wr_room |=> ovf_valid && ovf_seq == $past(
+      s_clu_valid && !resync_load && !wr_room |=> ovf_valid && ovf_seq == $past(
       s_clu_seq
   ));
 
   a_overflow_cause :
-  assert property (@(posedge clk) disable iff (rst) ovf_valid |-> $past(s_clu_valid && !wr_room));
+  assert property (@(posedge clk) disable iff (rst)
+      ovf_valid |-> $past(s_clu_valid && !resync_load && !wr_room));
 
   // Read slots fill from slot 0
   genvar layer;
@@ -61,6 +63,7 @@ bind msf_hitbuf msf_hitbuf_checker #(
 ) u_hitbuf_checker (
     .clk        (clk),
     .rst        (rst),
+    .resync_load(resync_load),
     .seq        (seq),
     .s_clu_valid(s_clu_valid),
     .s_clu_seq  (s_clu_seq),
