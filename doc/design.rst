@@ -708,18 +708,19 @@ the centroids of the merged clusters in arrival order. The fill counts of a
 bank are cleared in phase 0 of its crossing. A read returns every slot of
 every layer of one crossing, registered, one cycle after ``rd_seq``.
 
-A resync needs no action here. The last cluster of a discarded crossing is
-written from the merge output of phase 8 of R - 1, and the bank of every
-crossing from R on is cleared in its own phase 0, which comes later. The fill
+With ``resync_load`` high in phase 8 of R - 1 the cluster in the merge output
+belongs to a discarded crossing, so it is neither stored nor reported as an
+overflow. The bank of every crossing from R on is cleared in its own phase 0.
+The fill
 counts are not voted, because each belongs to one crossing and is cleared at
 its start, so an upset there corrupts only that crossing. The overflow report
 is voted, because its crossing chooses the frame that is flagged.
 
-===========================  =====  ==========================================
+============================  =====  ==========================================
 Instance (under ``msf_top``)  Width  Fields, from the most significant end
-===========================  =====  ==========================================
-``u_hitbuf.u_overflow``      9      ``ovf_valid``, ``ovf_seq``
-===========================  =====  ==========================================
+============================  =====  ==========================================
+``u_hitbuf.u_overflow``       9      ``ovf_valid``, ``ovf_seq``
+============================  =====  ==========================================
 
 The fill counts (``u_hitbuf.g_layer[l].fill_reg``) and the centroids
 (``u_hitbuf.g_layer[l].g_slot[j].centroid_mem``) are not checked.
@@ -727,6 +728,7 @@ The fill counts (``u_hitbuf.g_layer[l].fill_reg``) and the centroids
 =======================  ===  ======================  ==================================
 Signal                   Dir  W                       Meaning
 =======================  ===  ======================  ==================================
+``resync_load``          in   1                       phase 8 of R - 1
 ``xing_start``, ``seq``  in   1, 8
 ``s_clu_*``              in   —                       merge output (valid, seq, layer,
                                                       centroid)
@@ -755,13 +757,33 @@ the valid bit of every engine stage and forgets every result buffer entry.
 Results of crossings before R are therefore never returned, and no overflow
 of a discarded crossing is reported.
 
-The voted registers are ``u_tag_valid`` (8 bits, one per result entry) and
-``u_tag_seq`` (8 x 8, the crossing held by each entry). The slot valid bits
-and contents, the snapshot and the engine pipeline are not voted. Each slot
-belongs to the crossing of its bank and is freed by that crossing's close,
-which always comes, normally or forced, so an upset there corrupts at most
-that crossing. The engine holds no queue, because it accepts a snapshot in
-every cycle.
+The close, its crossing and the bank of the offers are registered once in the
+collector, voted and fanned out to every lane. No lane holds a bank number of
+its own, because a wrong bank in one lane would free or fill the slots of
+another crossing. The crossing and valid bit beside the snapshot and beside
+every registered level of the engine are voted, because they choose the result
+entry and its tag. The overflow report is voted, because its crossing picks the
+frame that is flagged. Widths are the same in both builds, and the engine has
+log2(NS) - 1 registered levels (5 in the large build, 4 in the small build).
+
+========================================================================  =====  =========================================
+Instance (under ``msf_top``)                                              Width  Fields, from the most significant end
+========================================================================  =====  =========================================
+``u_collector.u_close``                                                   9      close valid, close crossing
+``u_collector.u_offer_bank``                                              3      bank of the offers (``s_offer_seq[2:0]``)
+``u_collector.u_snap``                                                    9      snapshot valid, crossing
+``u_collector.u_rank_engine.u_list_crossing``                             9      lane-list valid, crossing
+``u_collector.u_rank_engine.gen_level[l].gen_register.u_level_crossing``  9      valid, crossing of merge level l
+``u_collector.u_tag_valid``                                               8      one valid bit per result entry
+``u_collector.u_tag_seq``                                                 64     crossing held by each entry (8 x 8)
+``u_collector.u_overflow``                                                9      ``cand_ovf_valid``, ``cand_ovf_seq``
+========================================================================  =====  =========================================
+
+The slot valid bits and contents, the registered offers of each lane, the
+snapshot keys and the keys in the engine are not voted. Each slot belongs to
+the crossing of its bank and is freed by that crossing's close, which always
+comes, normally or forced, so an upset there corrupts at most that crossing.
+The engine holds no queue, because it accepts a snapshot in every cycle.
 
 =======================  ===  ==============  ==========================================
 Signal                   Dir  W               Meaning
@@ -1096,8 +1118,8 @@ every history entry. The intake ports empty their pipelines, open clusters and
 queues. The merge sets its closed-through number to R - 1 and clears its
 pending markers. The voter drops the operations in its pipeline and takes the
 closed-through number R - 1, so its sweep clears the cells of the discarded
-crossings. The collector frees every slot and drops the snapshots in its
-engine. The framer sends alignment frames in crossings R to R + 13.
+crossings. The hit buffer drops the cluster in the merge output. The
+collector frees every slot and drops the snapshots in its engine. The framer sends alignment frames in crossings R to R + 13.
 ``msf_config`` ends a running drain. None of these removals is counted.
 
 Protection

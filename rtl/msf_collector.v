@@ -14,7 +14,10 @@ module msf_collector #(
     input rst,
     input resync_load,
     input [NUM_SLOPES-1:0] s_offer_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The slots are banked by the low sequence bits alone.
     input [`MSF_SEQ_W-1:0] s_offer_seq,
+    /* verilator lint_on UNUSEDSIGNAL */
     input [NUM_SLOPES*BIN_W-1:0] s_offer_bin,
     input [NUM_SLOPES*NUM_LAYERS-1:0] s_offer_mask,
     input [NUM_SLOPES*`MSF_VOTE_COUNT_W-1:0] s_offer_count,
@@ -39,26 +42,38 @@ module msf_collector #(
   localparam KEY_W = 1 + LAYER_CNT_W + COUNT_W + SLOPE_W + BIN_W;
   localparam VALID_BIT = KEY_W - 1;
   localparam RESULT_W = NUM_SEGMENTS * (1 + SLOPE_W + BIN_W);
+  localparam NUM_LEVELS = $clog2(NUM_SLOPES);
 
-  // Register the close for the snapshot pipeline
-  reg close_valid_reg;
-  reg [SEQ_W-1:0] close_seq_reg;
+  // Register the close and the offer bank for every lane
+  // Each lane uses these registers directly, because a bank held in one lane
+  // alone would let an upset free or fill the slots of another crossing.
+  wire close_valid_reg;
+  wire [SEQ_W-1:0] close_seq_reg;
+  wire [BANK_W-1:0] offer_bank_reg;
+  wire close_mismatch;
+  wire offer_bank_mismatch;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      close_valid_reg <= 1'b0;
-    end else begin
-      close_valid_reg <= s_close_valid && !resync_load;
-    end
-  end
+  msf_tmr_reg #(
+      .WIDTH(1 + SEQ_W)
+  ) u_close (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (1'b1),
+      .d       ({s_close_valid && !resync_load, s_close_seq}),
+      .q       ({close_valid_reg, close_seq_reg}),
+      .mismatch(close_mismatch)
+  );
 
-  always @(posedge clk) begin
-    close_seq_reg <= s_close_seq;
-  end
-
-  // The slots are banked by seq[2:0] alone, so the upper bits of the offer
-  // sequence are not needed here.
-  wire unused_offer_seq = &{1'b0, s_offer_seq[SEQ_W-1:BANK_W]};
+  msf_tmr_reg #(
+      .WIDTH(BANK_W)
+  ) u_offer_bank (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (1'b1),
+      .d       (s_offer_seq[BANK_W-1:0]),
+      .q       (offer_bank_reg),
+      .mismatch(offer_bank_mismatch)
+  );
 
   // Keep two slots per lane and bank
   wire [NUM_SLOPES*2*KEY_W-1:0] snap_key;
@@ -76,38 +91,39 @@ module msf_collector #(
           .rst        (rst),
           .resync_load(resync_load),
           .offer_valid(s_offer_valid[lane]),
-          .offer_bank (s_offer_seq[BANK_W-1:0]),
+          .offer_bank (offer_bank_reg),
           .offer_bin  (s_offer_bin[lane*BIN_W+:BIN_W]),
           .offer_mask (s_offer_mask[lane*NUM_LAYERS+:NUM_LAYERS]),
           .offer_count(s_offer_count[lane*COUNT_W+:COUNT_W]),
-          .close_valid(s_close_valid),
-          .close_bank (s_close_seq[BANK_W-1:0]),
+          .close_valid(close_valid_reg),
+          .close_bank (close_seq_reg[BANK_W-1:0]),
           .snap_key   (snap_key[lane*2*KEY_W+:2*KEY_W])
       );
     end
   endgenerate
 
   // Track the snapshot
-  reg snap_valid_reg;
-  reg [SEQ_W-1:0] snap_seq_reg;
+  wire snap_valid_reg;
+  wire [SEQ_W-1:0] snap_seq_reg;
+  wire snap_mismatch;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      snap_valid_reg <= 1'b0;
-    end else begin
-      snap_valid_reg <= close_valid_reg && !resync_load;
-    end
-  end
-
-  always @(posedge clk) begin
-    snap_seq_reg <= close_seq_reg;
-  end
+  msf_tmr_reg #(
+      .WIDTH(1 + SEQ_W)
+  ) u_snap (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (1'b1),
+      .d       ({close_valid_reg && !resync_load, close_seq_reg}),
+      .q       ({snap_valid_reg, snap_seq_reg}),
+      .mismatch(snap_mismatch)
+  );
 
   // Remove ghosts and rank
   wire root_valid;
   wire [SEQ_W-1:0] root_seq;
   wire [NUM_SEGMENTS*KEY_W-1:0] root_key;
   wire root_ovf;
+  wire [NUM_LEVELS-1:0] engine_mismatch;
 
   msf_rank_engine #(
       .NUM_LAYERS  (NUM_LAYERS),
@@ -124,26 +140,27 @@ module msf_collector #(
       .root_valid (root_valid),
       .root_seq   (root_seq),
       .root_key   (root_key),
-      .root_ovf   (root_ovf)
+      .root_ovf   (root_ovf),
+      .mismatch   (engine_mismatch)
   );
 
   // Decode the ranked keys
   wire [NUM_SEGMENTS-1:0] result_valid;
   wire [NUM_SEGMENTS*SLOPE_W-1:0] result_slope;
   wire [NUM_SEGMENTS*BIN_W-1:0] result_bin;
-  wire [NUM_SEGMENTS*(LAYER_CNT_W+COUNT_W)-1:0] unused_root_rank;
 
   genvar segment;
   generate
     for (segment = 0; segment < NUM_SEGMENTS; segment = segment + 1) begin : gen_segment
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The layer and vote counts of a key only set its rank.
       wire [KEY_W-1:0] key = root_key[segment*KEY_W+:KEY_W];
+      /* verilator lint_on UNUSEDSIGNAL */
 
       assign result_valid[segment] = key[VALID_BIT];
       assign result_slope[segment*SLOPE_W+:SLOPE_W] =
           key[VALID_BIT] ? ~key[BIN_W+:SLOPE_W] : {SLOPE_W{1'b0}};
       assign result_bin[segment*BIN_W+:BIN_W] = key[VALID_BIT] ? ~key[BIN_W-1:0] : {BIN_W{1'b0}};
-      assign unused_root_rank[segment*(LAYER_CNT_W+COUNT_W)+:LAYER_CNT_W+COUNT_W] =
-          key[VALID_BIT-1:BIN_W+SLOPE_W];
     end
   endgenerate
 
@@ -227,20 +244,21 @@ module msf_collector #(
       {(NUM_SEGMENTS * BIN_W) {hit_reg}};
 
   // Flag more than K survivors
-  reg ovf_valid_reg;
-  reg [SEQ_W-1:0] ovf_seq_reg;
+  // The report is voted, because its crossing picks the frame that is flagged.
+  wire ovf_valid_reg;
+  wire [SEQ_W-1:0] ovf_seq_reg;
+  wire ovf_mismatch;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      ovf_valid_reg <= 1'b0;
-    end else begin
-      ovf_valid_reg <= root_valid && root_ovf;
-    end
-  end
-
-  always @(posedge clk) begin
-    ovf_seq_reg <= root_seq;
-  end
+  msf_tmr_reg #(
+      .WIDTH(1 + SEQ_W)
+  ) u_overflow (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (1'b1),
+      .d       ({root_valid && root_ovf, root_seq}),
+      .q       ({ovf_valid_reg, ovf_seq_reg}),
+      .mismatch(ovf_mismatch)
+  );
 
   assign cand_ovf_valid = ovf_valid_reg;
   assign cand_ovf_seq   = ovf_seq_reg;
@@ -252,7 +270,8 @@ module msf_collector #(
     if (rst) begin
       vote_mismatch_reg <= 1'b0;
     end else begin
-      vote_mismatch_reg <= tag_valid_mismatch || tag_seq_mismatch;
+      vote_mismatch_reg <= tag_valid_mismatch || tag_seq_mismatch || close_mismatch ||
+          offer_bank_mismatch || snap_mismatch || (|engine_mismatch) || ovf_mismatch;
     end
   end
 

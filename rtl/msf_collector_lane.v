@@ -33,12 +33,9 @@ module msf_collector_lane #(
   localparam [SLOPE_W-1:0] LANE_SLOPE = LANE_INDEX[SLOPE_W-1:0];
 
   reg offer_valid_reg;
-  reg [BANK_W-1:0] offer_bank_reg;
   reg [BIN_W-1:0] offer_bin_reg;
   reg [NUM_LAYERS-1:0] offer_mask_reg;
   reg [COUNT_W-1:0] offer_count_reg;
-  reg close_valid_reg;
-  reg [BANK_W-1:0] close_bank_reg;
   reg [NUM_SLOTS-1:0] valid_reg;
   reg [NUM_SLOTS-1:0] valid_next;
   reg [BIN_W-1:0] slot_bin_reg[0:NUM_SLOTS-1];
@@ -57,28 +54,26 @@ module msf_collector_lane #(
     end
   endfunction
 
-  // Register the offer and the close in the lane
+  // Register the offer in the lane
+  // The offer bank, the close and its bank arrive registered and voted from
+  // the collector, in the cycle of the registered offer.
   always @(posedge clk) begin
     if (rst) begin
       offer_valid_reg <= 1'b0;
-      close_valid_reg <= 1'b0;
     end else begin
       offer_valid_reg <= offer_valid && !resync_load;
-      close_valid_reg <= close_valid && !resync_load;
     end
   end
 
   always @(posedge clk) begin
-    offer_bank_reg  <= offer_bank;
     offer_bin_reg   <= offer_bin;
     offer_mask_reg  <= offer_mask;
     offer_count_reg <= offer_count;
-    close_bank_reg  <= close_bank;
   end
 
   // Address both slots of the offered bank
-  wire [SLOT_W-1:0] low_index = {offer_bank_reg, 1'b0};
-  wire [SLOT_W-1:0] high_index = {offer_bank_reg, 1'b1};
+  wire [SLOT_W-1:0] low_index = {offer_bank, 1'b0};
+  wire [SLOT_W-1:0] high_index = {offer_bank, 1'b1};
 
   wire low_held = valid_reg[low_index];
   wire high_held = valid_reg[high_index];
@@ -118,9 +113,9 @@ module msf_collector_lane #(
     end
 
     // Free the closed bank
-    if (close_valid_reg) begin
-      valid_next[{close_bank_reg, 1'b0}] = 1'b0;
-      valid_next[{close_bank_reg, 1'b1}] = 1'b0;
+    if (close_valid) begin
+      valid_next[{close_bank, 1'b0}] = 1'b0;
+      valid_next[{close_bank, 1'b1}] = 1'b0;
     end
 
     // Free every slot on a resync
@@ -152,8 +147,8 @@ module msf_collector_lane #(
   end
 
   // Build the keys of the closed bank
-  wire [SLOT_W-1:0] snap_low_index = {close_bank_reg, 1'b0};
-  wire [SLOT_W-1:0] snap_high_index = {close_bank_reg, 1'b1};
+  wire [SLOT_W-1:0] snap_low_index = {close_bank, 1'b0};
+  wire [SLOT_W-1:0] snap_high_index = {close_bank, 1'b1};
 
   wire [LAYER_CNT_W-1:0] snap_low_layers = layer_count(slot_mask_reg[snap_low_index]);
   wire [LAYER_CNT_W-1:0] snap_high_layers = layer_count(slot_mask_reg[snap_high_index]);
@@ -175,7 +170,7 @@ module msf_collector_lane #(
 
   // Capture the snapshot at the close
   always @(posedge clk) begin
-    if (close_valid_reg) begin
+    if (close_valid) begin
       snap_key_reg[KEY_W-1:0] <= valid_reg[snap_low_index] ? snap_low_key : {KEY_W{1'b0}};
       snap_key_reg[2*KEY_W-1:KEY_W] <= valid_reg[snap_high_index] ? snap_high_key : {KEY_W{1'b0}};
     end

@@ -10,7 +10,8 @@ module msf_rank_engine #(
     parameter SLOPE_W = $clog2(NUM_SLOPES),
     parameter BIN_W = $clog2(NUM_BINS),
     parameter LAYER_CNT_W = $clog2(NUM_LAYERS + 1),
-    parameter KEY_W = 1 + LAYER_CNT_W + `MSF_VOTE_COUNT_W + SLOPE_W + BIN_W
+    parameter KEY_W = 1 + LAYER_CNT_W + `MSF_VOTE_COUNT_W + SLOPE_W + BIN_W,
+    parameter NUM_LEVELS = $clog2(NUM_SLOPES)
 ) (
     input clk,
     input rst,
@@ -21,12 +22,12 @@ module msf_rank_engine #(
     output root_valid,
     output [`MSF_SEQ_W-1:0] root_seq,
     output [NUM_SEGMENTS*KEY_W-1:0] root_key,
-    output root_ovf
+    output root_ovf,
+    output [NUM_LEVELS-1:0] mismatch
 );
 
   localparam SEQ_W = `MSF_SEQ_W;
   localparam LANE_LIST_W = 2 * KEY_W;
-  localparam NUM_LEVELS = $clog2(NUM_SLOPES);
   localparam VALID_BIT = KEY_W - 1;
 
   // Length of the lists leaving a merge level
@@ -55,8 +56,8 @@ module msf_rank_engine #(
   wire [NUM_SLOPES*2-1:0] ghost_from_previous;
   wire [NUM_SLOPES*LANE_LIST_W-1:0] lane_list;
 
-  reg list_valid_reg;
-  reg [SEQ_W-1:0] list_seq_reg;
+  wire list_valid_reg;
+  wire [SEQ_W-1:0] list_seq_reg;
   reg [NUM_SLOPES*LANE_LIST_W-1:0] list_key_reg;
 
   genvar lane;
@@ -138,16 +139,20 @@ module msf_rank_engine #(
   endgenerate
 
   // Register the lane lists
-  always @(posedge clk) begin
-    if (rst) begin
-      list_valid_reg <= 1'b0;
-    end else begin
-      list_valid_reg <= snap_valid && !resync_load;
-    end
-  end
+  // The crossing of every stage is voted, because it picks the result entry
+  // and its tag.
+  msf_tmr_reg #(
+      .WIDTH(1 + SEQ_W)
+  ) u_list_crossing (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (1'b1),
+      .d       ({snap_valid && !resync_load, snap_seq}),
+      .q       ({list_valid_reg, list_seq_reg}),
+      .mismatch(mismatch[0])
+  );
 
   always @(posedge clk) begin
-    list_seq_reg <= snap_seq;
     list_key_reg <= lane_list;
   end
 
@@ -201,21 +206,23 @@ module msf_rank_engine #(
 
       // Register every level but the last
       if (level < NUM_LEVELS) begin : gen_register
-        reg valid_reg;
-        reg [SEQ_W-1:0] seq_reg;
+        wire valid_reg;
+        wire [SEQ_W-1:0] seq_reg;
         reg [NUM_NODES*OUT_LEN*KEY_W-1:0] key_reg;
         reg [NUM_NODES-1:0] ovf_reg;
 
-        always @(posedge clk) begin
-          if (rst) begin
-            valid_reg <= 1'b0;
-          end else begin
-            valid_reg <= in_valid && !resync_load;
-          end
-        end
+        msf_tmr_reg #(
+            .WIDTH(1 + SEQ_W)
+        ) u_level_crossing (
+            .clk     (clk),
+            .rst     (rst),
+            .en      (1'b1),
+            .d       ({in_valid && !resync_load, in_seq}),
+            .q       ({valid_reg, seq_reg}),
+            .mismatch(mismatch[level])
+        );
 
         always @(posedge clk) begin
-          seq_reg <= in_seq;
           key_reg <= merged_key;
           ovf_reg <= merged_ovf;
         end

@@ -734,8 +734,14 @@ module msf_upset #(
     add_voted("u_hitbuf", "u_overflow", 9);
 
     // Collector, fitter and framer
+    add_voted("u_collector", "u_close", 9);
+    add_voted("u_collector", "u_offer_bank", 3);
+    add_voted("u_collector", "u_snap", 9);
+    add_voted("u_rank_engine", "u_list_crossing", 9);
+    add_voted("gen_register", "u_level_crossing", 9, $clog2(NUM_SLOPES) - 1);
     add_voted("u_collector", "u_tag_valid", 8);
     add_voted("u_collector", "u_tag_seq", 64);
+    add_voted("u_collector", "u_overflow", 9);
     add_voted("u_fitter", "u_read", 14);
     add_voted("u_fitter", "u_queue_left", 3);
     add_voted("u_framer", "u_align", 5);

@@ -139,14 +139,18 @@ module tb_collector #(
   int flips = 0;
   int mismatches = 0;
 
-  // Upset in the close bank register of one lane, which is not voted
-  localparam UPSET_LANE = 2;
+  // Upset in the close bank that every lane frees and snapshots
   int upset_close_id = -1;
   int upset_hit_seq = -1;
   bit upset_flip_next = 1'b0;
 
+  // Count a correction reported in the first cycle of a reset too, because
+  // a bit flipped just before the reset is reported there.
+  bit rst_prev = 1'b1;
+
   always @(posedge clk) begin
-    if (!rst && vote_mismatch) mismatches++;
+    if (!rst_prev && vote_mismatch) mismatches++;
+    rst_prev <= rst;
   end
 
   // Read presented in the previous tick
@@ -477,36 +481,32 @@ module tb_collector #(
     resync_load = 1'b0;
   endtask
 
-  // Flip one bit of one copy of a result tag
+  // Flip one bit of one copy of a voted register
+`define TB_FLIP_COPY(register) \
+  begin \
+    int copy = $urandom_range(0, 2); \
+    bit_index = $urandom_range(0, $bits(register.u_copy_a.value_reg) - 1); \
+    if (copy == 0) register.u_copy_a.value_reg[bit_index] = ~register.u_copy_a.value_reg[bit_index]; \
+    else if (copy == 1) register.u_copy_b.value_reg[bit_index] = ~register.u_copy_b.value_reg[bit_index]; \
+    else register.u_copy_c.value_reg[bit_index] = ~register.u_copy_c.value_reg[bit_index]; \
+  end
+
+  // The engine levels 1 to 3 are registered in both builds.
   task automatic flip_copy();
     int bit_index;
     case ($urandom_range(
-        0, 5
+        0, 9
     ))
-      0: begin
-        bit_index = $urandom_range(0, $bits(dut.u_tag_valid.u_copy_a.value_reg) - 1);
-        dut.u_tag_valid.u_copy_a.value_reg[bit_index] = ~dut.u_tag_valid.u_copy_a.value_reg[bit_index];
-      end
-      1: begin
-        bit_index = $urandom_range(0, $bits(dut.u_tag_valid.u_copy_b.value_reg) - 1);
-        dut.u_tag_valid.u_copy_b.value_reg[bit_index] = ~dut.u_tag_valid.u_copy_b.value_reg[bit_index];
-      end
-      2: begin
-        bit_index = $urandom_range(0, $bits(dut.u_tag_valid.u_copy_c.value_reg) - 1);
-        dut.u_tag_valid.u_copy_c.value_reg[bit_index] = ~dut.u_tag_valid.u_copy_c.value_reg[bit_index];
-      end
-      3: begin
-        bit_index = $urandom_range(0, $bits(dut.u_tag_seq.u_copy_a.value_reg) - 1);
-        dut.u_tag_seq.u_copy_a.value_reg[bit_index] = ~dut.u_tag_seq.u_copy_a.value_reg[bit_index];
-      end
-      4: begin
-        bit_index = $urandom_range(0, $bits(dut.u_tag_seq.u_copy_b.value_reg) - 1);
-        dut.u_tag_seq.u_copy_b.value_reg[bit_index] = ~dut.u_tag_seq.u_copy_b.value_reg[bit_index];
-      end
-      default: begin
-        bit_index = $urandom_range(0, $bits(dut.u_tag_seq.u_copy_c.value_reg) - 1);
-        dut.u_tag_seq.u_copy_c.value_reg[bit_index] = ~dut.u_tag_seq.u_copy_c.value_reg[bit_index];
-      end
+      0: `TB_FLIP_COPY(dut.u_tag_valid)
+      1: `TB_FLIP_COPY(dut.u_tag_seq)
+      2: `TB_FLIP_COPY(dut.u_close)
+      3: `TB_FLIP_COPY(dut.u_offer_bank)
+      4: `TB_FLIP_COPY(dut.u_snap)
+      5: `TB_FLIP_COPY(dut.u_overflow)
+      6: `TB_FLIP_COPY(dut.u_rank_engine.u_list_crossing)
+      7: `TB_FLIP_COPY(dut.u_rank_engine.gen_level[1].gen_register.u_level_crossing)
+      8: `TB_FLIP_COPY(dut.u_rank_engine.gen_level[2].gen_register.u_level_crossing)
+      default: `TB_FLIP_COPY(dut.u_rank_engine.gen_level[3].gen_register.u_level_crossing)
     endcase
     flips++;
   endtask
@@ -548,8 +548,8 @@ module tb_collector #(
     @(negedge clk);
     now++;
     if (upset_flip_next) begin
-      dut.gen_lane[UPSET_LANE].u_lane.close_bank_reg[2] =
-          ~dut.gen_lane[UPSET_LANE].u_lane.close_bank_reg[2];
+      dut.u_close.u_copy_b.value_reg[2] = ~dut.u_close.u_copy_b.value_reg[2];
+      flips++;
       upset_flip_next = 1'b0;
     end
     if (now > TICK_LIMIT) begin
@@ -910,30 +910,27 @@ module tb_collector #(
     $display("directed: resync, %0d errors", errors);
   endtask
 
-  // Flip the close bank of one lane in the cycle of a close. Only the
+  // Flip bank bit 2 of one copy of the close register in the cycle after a
+  // close, which frees and snapshots that bank in every lane. Only the
   // crossing closed may differ, so the crossing eight later is judged.
   task automatic run_close_bank_upset();
-    if ($test$plusargs("known_issues")) begin
-      xing_c hit_x;
-      xing_c later_x;
-      hit_x = new_xing(1, ORDER_RANDOM);
-      add_cell(hit_x, UPSET_LANE, 10, 'b0011, 2);
-      prepare(hit_x);
-      for (int index = 1; index < BANKS; index++) prepare(new_xing(1, ORDER_RANDOM));
-      later_x = new_xing(1, ORDER_RANDOM);
-      add_cell(later_x, 5, 20, 'b0011, 2);
-      prepare(later_x);
-      expect_model(later_x, "close bank upset", '{5}, '{20});
-      upset_close_id = hit_x.id;
-      upset_hit_seq = hit_x.id & 255;
-      drain();
-      upset_close_id = -1;
-      upset_hit_seq = -1;
-      if (!later_x.read_done) fail("close bank upset: later crossing not read");
-      $display("upset: close bank upset in lane %0d, %0d errors", UPSET_LANE, errors);
-    end else begin
-      $display("upset: close bank upset not run, a known issue (+known_issues runs it)");
-    end
+    xing_c hit_x;
+    xing_c later_x;
+    hit_x = new_xing(1, ORDER_RANDOM);
+    add_cell(hit_x, 2, 10, 'b0011, 2);
+    prepare(hit_x);
+    for (int index = 1; index < BANKS; index++) prepare(new_xing(1, ORDER_RANDOM));
+    later_x = new_xing(1, ORDER_RANDOM);
+    add_cell(later_x, 5, 20, 'b0011, 2);
+    prepare(later_x);
+    expect_model(later_x, "close bank upset", '{5}, '{20});
+    upset_close_id = hit_x.id;
+    upset_hit_seq = hit_x.id & 255;
+    drain();
+    upset_close_id = -1;
+    upset_hit_seq = -1;
+    if (!later_x.read_done) fail("close bank upset: later crossing not read");
+    $display("upset: close bank upset, %0d errors", errors);
   endtask
 
   // Random phases of traffic

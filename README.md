@@ -130,17 +130,9 @@ reports them without failing. Nothing here fails CI.
     cycle, `ECC_UNCORRECTABLE` counts one, because the configuration unit
     ORs the three scrub reports into a one-bit event (256 counted where 257
     were read in the small build).
-  - collector: a flipped close bank register in one lane frees and
-    snapshots the wrong slot bank, so the candidate of the crossing closed
-    stays valid and appears in the result of the crossing eight later.
-- Found by reading, not yet shown by a test: the collector's close and
-  snapshot crossing registers, its engine crossing and its overflow report
-  are not voted, so one upset can write one crossing's result or
-  CANDIDATES flag into another crossing. A sweep dropped by a failed lane
+- Found by reading, not yet shown by a test: a sweep dropped by a failed lane
   check leaves its word unvisited for up to two passes (over 1,152 cycles
-  under a backlog), so a cell of crossing k can survive into k + 128. A
-  hit-buffer overflow of the cluster in the merge output with a resync is
-  counted although its crossing is discarded.
+  under a backlog), so a cell of crossing k can survive into k + 128.
 - Top-level runs that fail today (`make test-known`):
   - `watchdog_close` in both builds: the simulation passes its own checks
     (one watchdog resync in the crossing the specification gives, alignment
