@@ -13,6 +13,8 @@ interface specification and the design before the units were written.
 DR-19 to DR-22 were found in the merge and the voter after they were written,
 and were fixed there. DR-23 was found by a failing top-level test. DR-24 was
 found in a top-level upset run and changed the close rule of the merge.
+DR-25 was found by reading the collector and the hit buffer against the
+protection rule of the design after they were written.
 
 .. list-table::
    :header-rows: 1
@@ -258,3 +260,23 @@ found in a top-level upset run and changed the close rule of the merge.
        dropped for two crossings four apart under traffic, and a dropped
        marker with its port idle past the deadline, against the test's own
        reference of the close rule) in both builds, and ``dr5_upsets``.
+   * - DR-25
+     - The close of k reaches the lanes in cycle t, and an upset flips a bit
+       of one lane's close bank register before the end of t + 1. That lane
+       frees and snapshots another bank, so k gets that bank's slots, the
+       crossing owning it loses them, and bank ``k[2:0]`` stays valid into
+       k + 8. A flipped offer bank puts an offer into another crossing. A
+       flipped bit of the snapshot or engine crossing writes the result of k
+       into the entry of k - 1, so both are lost. A flipped overflow report
+       flags another crossing.
+     - serious
+     - The close, its crossing and the offer bank are registered once in the
+       collector, voted and used by every lane. The crossing of the snapshot
+       and of every registered engine level and the overflow report are
+       voted.
+     - Collector unit test (one copy of the close bank flipped in the cycle
+       after a close, upsets in every voted register of the collector under
+       traffic) in both builds, and ``upsets``, which enrolls the new
+       registers. In the small build every frame of ``upsets`` matched the
+       model, and the run still fails on the vote counters (see the known
+       issues).
