@@ -277,6 +277,5 @@ protection rule of the design after they were written.
      - Collector unit test (one copy of the close bank flipped in the cycle
        after a close, upsets in every voted register of the collector under
        traffic) in both builds, and ``upsets``, which enrolls the new
-       registers. In the small build every frame of ``upsets`` matched the
-       model, and the run still fails on the vote counters (see the known
-       issues).
+       registers. In both builds every frame of ``upsets`` matched the model,
+       and the run still fails on the vote counters (see the known issues).
