@@ -125,7 +125,7 @@
 // Corrected-register counts of the units, each wide enough for its voted registers
 `define MSF_VOTES_TIMER_W 4
 `define MSF_VOTES_INTAKE_W 4
-`define MSF_VOTES_COLLECTOR_W 2
+`define MSF_VOTES_COLLECTOR_W 4
 `define MSF_VOTES_FITTER_W 2
 `define MSF_VOTES_FRAMER_W 2
 `define MSF_VOTES_HITBUF_W 1
