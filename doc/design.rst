@@ -222,7 +222,7 @@ Signal                     Dir  W                      Meaning
 ``scrub_enable``           out  1
 ``ecc_corrected``          out  3                      words the scrub wrote back corrected, to
                                                        ``ECC_CORRECTED``
-``ecc_uncorrectable``      out  1                      the scrub found a double error
+``ecc_uncorrectable``      out  3                      scrub reads that found a double error
 ``vote_mismatch_count``    out  5                      register, voted registers corrected, to
                                                        ``VOTES_CONFIG``
 =========================  ===  =====================  ==============================================
@@ -1267,7 +1267,7 @@ Instance (under ``msf_top``)                  Width     Fields
                                                         left, copy, copy start
 ``u_config.u_xing_table``                     96        ``xing_bank``, ``xing_epoch``,
                                                         ``xing_epoch_first``
-``u_config.u_report``                         6         apply accepted, apply refused,
+``u_config.u_report``                         8         apply accepted, apply refused,
                                                         ``ecc_corrected``, ``ecc_uncorrectable``
 ``u_config.u_tables.u_mask_scrub_ptr``        8 (6)     mask scrub pointer
 ``u_config.u_tables.u_mask_scrub_stage``      9 (7)     mask scrub valid, word

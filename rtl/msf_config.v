@@ -61,7 +61,7 @@ module msf_config #(
     output [                                      7:0] watchdog_margin,
     output                                             scrub_enable,
     output [                       `MSF_CNT_INC_W-1:0] ecc_corrected,
-    output                                             ecc_uncorrectable,
+    output [                       `MSF_CNT_INC_W-1:0] ecc_uncorrectable,
     output [                  `MSF_VOTES_CONFIG_W-1:0] vote_mismatch_count
 );
 
@@ -173,7 +173,7 @@ module msf_config #(
   localparam XING_TABLE_W = XING_SLOTS * (2 + EPOCH_W);
   localparam POST_W = 1 + ADDR_W + 8;
   localparam READ_W = RD_STATE_W + KIND_W + 4 + COEF_ADDR_W + CNT_W + 8 + 1;
-  localparam REPORT_W = 2 + INC_W + 1;
+  localparam REPORT_W = 2 + 2 * INC_W;
   localparam OWN_VOTED = 22;
   localparam TABLES_VOTED = 4;
   localparam COEF_VOTED = 3;
@@ -270,7 +270,7 @@ module msf_config #(
   wire apply_accepted_valid_reg;
   wire apply_refused_valid_reg;
   wire [INC_W-1:0] ecc_corrected_reg;
-  wire ecc_uncorrectable_reg;
+  wire [INC_W-1:0] ecc_uncorrectable_reg;
 
   // Register the bus request. Writes are dropped during initialization, when
   // the I2C target does not acknowledge, so the zeroing owns the RAM write port.
@@ -1035,7 +1035,8 @@ module msf_config #(
   // Report apply decisions and scrub results to the counters
   wire [INC_W-1:0] scrub_fixed_count = {{(INC_W - 1) {1'b0}}, mask_scrub_fixed} +
       {{(INC_W - 1) {1'b0}}, offset_scrub_fixed} + {{(INC_W - 1) {1'b0}}, coef_scrub_fixed};
-  wire scrub_double_any = mask_scrub_double || offset_scrub_double || coef_scrub_double;
+  wire [INC_W-1:0] scrub_double_count = {{(INC_W - 1) {1'b0}}, mask_scrub_double} +
+      {{(INC_W - 1) {1'b0}}, offset_scrub_double} + {{(INC_W - 1) {1'b0}}, coef_scrub_double};
 
   msf_tmr_reg #(
       .WIDTH(REPORT_W)
@@ -1043,7 +1044,7 @@ module msf_config #(
       .clk(clk),
       .rst(rst),
       .en(1'b1),
-      .d({apply_accept, apply_refuse, scrub_fixed_count, scrub_double_any}),
+      .d({apply_accept, apply_refuse, scrub_fixed_count, scrub_double_count}),
       .q({
         apply_accepted_valid_reg, apply_refused_valid_reg, ecc_corrected_reg, ecc_uncorrectable_reg
       }),

@@ -95,7 +95,7 @@ module msf_top #(
   wire [`MSF_COEF_SET_W-1:0] coef_rd_data;
   wire coef_rd_err;
   wire [INC_W-1:0] ecc_corrected;
-  wire ecc_uncorrectable;
+  wire [INC_W-1:0] ecc_uncorrectable;
   wire [CONFIG_VOTES_W-1:0] config_mismatch;
   wire [STEP_W-1:0] counters_mismatch;
   wire reg_wr_valid;
@@ -632,7 +632,7 @@ module msf_top #(
   assign counter_inc[`MSF_CNT_CELL_PARITY*STEP_W+:STEP_W] = cell_parity_count;
   assign counter_inc[`MSF_CNT_VOTE_MISMATCH*STEP_W+:STEP_W] = vote_total_reg;
   assign counter_inc[`MSF_CNT_ECC_CORRECTED*STEP_W+:STEP_W] = widen(ecc_corrected);
-  assign counter_inc[`MSF_CNT_ECC_UNCORRECTABLE*STEP_W+:STEP_W] = one_event(
+  assign counter_inc[`MSF_CNT_ECC_UNCORRECTABLE*STEP_W+:STEP_W] = widen(
       ecc_uncorrectable
   ) + mask_err_count + voter_table_err_count + one_event(
       table_err_valid[NUM_PORTS+1]

@@ -683,7 +683,7 @@ module msf_upset #(
     add_voted("u_config", "u_capture", 120);
     add_voted("u_config", "u_epoch", 22);
     add_voted("u_config", "u_xing_table", 96);
-    add_voted("u_config", "u_report", 6);
+    add_voted("u_config", "u_report", 8);
     add_voted("u_tables", "u_mask_scrub_ptr", Large ? 8 : 6);
     add_voted("u_tables", "u_mask_scrub_stage", Large ? 9 : 7);
     add_voted("u_tables", "u_offset_scrub_ptr", Large ? 10 : 8);

@@ -105,7 +105,7 @@ module tb_config
   logic [7:0] watchdog_margin;
   logic scrub_enable;
   logic [`MSF_CNT_INC_W-1:0] ecc_corrected;
-  logic ecc_uncorrectable;
+  logic [`MSF_CNT_INC_W-1:0] ecc_uncorrectable;
   logic [`MSF_VOTES_CONFIG_W-1:0] vote_mismatch_count;
 
   int cyc;
@@ -1543,11 +1543,7 @@ module tb_config
     // Protection of the tables and the voted registers
     test_single_errors(3);
     test_double_errors();
-    if ($test$plusargs("known_issues")) begin
-      test_double_errors_meet();
-    end else begin
-      $display("config: double errors met by two scrubs not run, a known issue (+known_issues runs it)");
-    end
+    test_double_errors_meet();
     test_voted_upsets(NUM_FLIPS);
     $display("config: apply with the scrub running");
     write_random_config(2);

@@ -128,12 +128,6 @@ or a weakness found so far. Tests that fail are listed in
 `TOP_KNOWN_FAILING` in `dv/tb/top.mk` and run by `make test-known`, which
 reports them without failing. Nothing here fails CI.
 
-- Unit cases that fail today, run only with the plusarg `+known_issues` on
-  the unit testbench (each default run prints that the case was not run):
-  - config: when the mask and offset scrubs both find a double error in one
-    cycle, `ECC_UNCORRECTABLE` counts one, because the configuration unit
-    ORs the three scrub reports into a one-bit event (256 counted where 257
-    were read in the small build).
 - Found by reading, not yet shown by a test: a sweep dropped by a failed lane
   check leaves its word unvisited for up to two passes (over 1,152 cycles
   under a backlog), so a cell of crossing k can survive into k + 128.
