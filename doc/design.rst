@@ -593,6 +593,21 @@ the freed cycle still finds the credit at 64 and a vote cycle is given up only
 at the limit (DR-3). During initialization every word of every lane is written
 to zero.
 
+A sweep that fails a stage check in one lane is dropped there like any other
+operation, and it is then repeated in every lane (DR-25). Each lane reports
+the stages whose check failed in the cycle (``stage_drop``), and the voter
+ORs the reports of all lanes into ``u_sweep_repeat`` beside a history of the
+sweeps it issued in the last four cycles. When a failed stage held a sweep,
+the visit address steps back over that sweep and every sweep issued after it,
+and the sweep runs on from there. The voter decides from its own history
+whether the operation was a sweep, because the failed field can be the
+lane's kind or visit address. A dropped vote or initialization write is not
+repeated. The repeated sweep comes at most five sweeps after the dropped one,
+so a word waits at most 133 sweeps between two visits and the gap stays under
+800 cycles after any single upset, inside the limit of 1,024. Repeated sweeps
+spend credit like any other sweep, so votes keep their priority and the stall
+rule is unchanged.
+
 With ``resync_load`` high in phase 8 of R - 1 the voter drops the vote arriving
 in that cycle and the votes in its read and modify stages, and it takes ``seq``
 (R - 1) as its closed-through number. The write stage completes but offers
@@ -601,7 +616,8 @@ phase 0 of R until the first cluster of R. Sweeps in flight complete, and the
 later sweeps clear the cells of the discarded crossings.
 
 The control registers, the crossing and close pipelines beside the lanes, the
-open tags, the table-error report and each lane's offer valid bit are voted.
+open tags, the table-error report, the sweep repeat report and each lane's
+offer valid bit are voted.
 The threshold carried beside the lanes (``u_voter.read_threshold_reg`` to
 ``write_threshold_reg``) is not, because it only decides the offers of its own
 cluster. Widths are for the large build, with the small build in parentheses.
@@ -623,6 +639,9 @@ Instance (under ``msf_top``)                   Width     Fields, from the most s
                                                          of the read, modify and write stages,
                                                          ``m_close_seq``
 ``u_voter.u_table_err``                        9         ``table_err_valid``, ``table_err_seq``
+``u_voter.u_sweep_repeat``                     7         failed checks of the write, modify and read
+                                                         stages in any lane, sweeps issued four to
+                                                         one cycles before
 ``u_voter.gen_lane[s].u_lane.u_offer_valid``   1         offer valid of lane s
 =============================================  ========  ==========================================
 

@@ -13,6 +13,7 @@ interface specification and the design before the units were written.
 DR-19 to DR-22 were found in the merge and the voter after they were written,
 and were fixed there. DR-23 was found by a failing top-level test. DR-24 was
 found in a top-level upset run and changed the close rule of the merge.
+DR-25 was found by reading the voter RTL after the stage checks were added.
 
 .. list-table::
    :header-rows: 1
@@ -47,7 +48,7 @@ found in a top-level upset run and changed the close rule of the merge.
        takes a vote cycle only at the credit limit, which bounds the gap at 768
        cycles.
      - Voter unit test (cell untouched for more than 128 crossings, then voted
-       from k + 128) and the visit-gap assertion of the voter checker.
+       from k + 128) and the visit-gap assertion of the voter lane checker.
    * - DR-3
      - Sweep, table writes and scrub taking vote cycles during a backlog drop
        clusters in about 4 x 10^-3 of crossings.
@@ -258,3 +259,22 @@ found in a top-level upset run and changed the close rule of the merge.
        dropped for two crossings four apart under traffic, and a dropped
        marker with its port idle past the deadline, against the test's own
        reference of the close rule) in both builds, and ``dr5_upsets``.
+   * - DR-25
+     - Lane s sweeps word w at cycle A, and crossing k closes just after with
+       cells in w. Under a backlog the next visit of w comes up to 768 cycles
+       later, fails the read-stage check on an upset in ``read_visit_reg``
+       and is dropped, while the shared visit address moves on. The following
+       visit comes one pass (512 cycles) later, about 1,280 cycles after A.
+       Crossing k + 128 has the bank and tag of k, votes w from about cycle
+       1,160 and reads the cell of k as live.
+     - serious
+     - Each lane reports the stage of every dropped operation. The voter keeps
+       a voted history of the sweeps it issued, and when a dropped operation
+       was a sweep it steps the visit address back to repeat it, at most five
+       sweeps later. The gap stays under 800 cycles. The visit-gap assertion
+       moved from the voter's sweep request to the lane's RAM write.
+     - Voter unit test (read-stage visit address of one lane flipped on the
+       first sweep of a word after its crossing closed, under a backlog, the
+       word swept again within 800 cycles and crossing k + 128 voting from an
+       empty cell, against the test's own reference) in both builds, and the
+       voter lane checker in every run.

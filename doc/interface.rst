@@ -542,7 +542,8 @@ The parity counters count as follows.
   bank, address and write-enable fields in every cycle, and an operation that
   fails is dropped there and not checked again. An upset in a checked field
   therefore counts exactly once, whether or not its stage held an operation.
-  A dropped vote is lost to its own crossing only.
+  A dropped vote is lost to its own crossing only. A dropped sweep is
+  repeated and changes no crossing.
 * ``CELL_PARITY_ERRORS`` counts a cell with bad parity when the RAM write that
   removes it is made. A vote counts its own cell if it is bad and leaves the
   bad cells of other banks to the sweep, which counts every bad cell of the

@@ -196,6 +196,10 @@ A close marker dropped for bad parity, alone,  merge unit test, both builds
 on one port for two crossings four apart
 under traffic, and with its port idle past
 the deadline (DR-24)
+A sweep dropped in one lane's read stage        voter unit test, both builds
+under a backlog, repeated within 800 cycles,
+crossing k + 128 voting from an empty cell
+(DR-25)
 Calibration pulses after a delay, answered by   ``calibration``, both builds (delay 5 large, 0
 the front end, a second one while pending       small)
 Apply, resync in its drain, accepted apply      ``epoch_resync``, both builds

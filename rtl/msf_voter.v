@@ -59,7 +59,7 @@ module msf_voter #(
   localparam GROUP_LANES = 8;
   localparam NUM_GROUPS = (NUM_SLOPES + GROUP_LANES - 1) / GROUP_LANES;
   localparam GROUP_W = 7;
-  localparam OWN_VOTED = 9;
+  localparam OWN_VOTED = 10;
 
   // Sweep credit, one every four cycles up to the hard limit
   localparam CREDIT_W = 7;
@@ -68,6 +68,16 @@ module msf_voter #(
   localparam integer LAST_BIN_INDEX = NUM_BINS - 1;
   localparam [BIN_W-1:0] LAST_BIN = LAST_BIN_INDEX[BIN_W-1:0];
   localparam [SEQ_W-1:0] INIT_CLOSED = `MSF_INIT_XINGS - 1;
+
+  // Lane stage checks and the sweeps they can drop
+  localparam NUM_CHECKS = 3;
+  localparam HISTORY_W = NUM_CHECKS + 1;
+  localparam REWIND_W = $clog2(HISTORY_W + 1);
+  localparam integer BIN_COUNT = NUM_BINS;
+  localparam [BIN_W-1:0] BIN_WRAP = BIN_COUNT[BIN_W-1:0];
+
+  // Close pipeline beside the read, modify and write stages
+  localparam CLOSE_STAGES = 3;
 
   // Voted control state
   wire [BIN_W-1:0] visit_addr_reg;
@@ -85,9 +95,60 @@ module msf_voter #(
   wire op_vote = !init_busy && !resync_load && s_clu_valid;
   wire op_sweep = !init_busy && !s_clu_valid && !vote_stall_reg && (credit_reg != {CREDIT_W{1'b0}});
 
-  // Step the sweep and initialization address
-  wire [BIN_W-1:0] visit_addr_next = !(op_init || op_sweep) ? visit_addr_reg :
-      ((visit_addr_reg == LAST_BIN) ? {BIN_W{1'b0}} : visit_addr_reg + {{(BIN_W - 1) {1'b0}}, 1'b1});
+  // Find the sweeps to repeat. A lane reports the stage of every operation it
+  // drops, and the sweep history says whether that operation was a sweep. The
+  // address steps back over every sweep issued since the oldest dropped one,
+  // because the lane's own copy of the address may be the field that failed.
+  wire [NUM_SLOPES*NUM_CHECKS-1:0] lane_stage_drop;
+  wire [NUM_CHECKS-1:0] stage_drop_reg;
+  wire [HISTORY_W-1:0] sweep_history_reg;
+  reg [NUM_CHECKS-1:0] stage_drop_next;
+  reg [REWIND_W-1:0] sweeps_since;
+  reg [REWIND_W-1:0] rewind;
+  integer drop_lane;
+  integer age;
+
+  always @* begin
+    stage_drop_next = {NUM_CHECKS{1'b0}};
+    for (drop_lane = 0; drop_lane < NUM_SLOPES; drop_lane = drop_lane + 1) begin
+      stage_drop_next = stage_drop_next | lane_stage_drop[drop_lane*NUM_CHECKS+:NUM_CHECKS];
+    end
+  end
+
+  // Bit i of the history is a sweep issued i + 1 cycles ago, and the
+  // operation checked in stage s one cycle ago was issued s + 2 cycles ago.
+  always @* begin
+    sweeps_since = {REWIND_W{1'b0}};
+    rewind = {REWIND_W{1'b0}};
+    for (age = 0; age < HISTORY_W; age = age + 1) begin
+      sweeps_since = sweeps_since + {{(REWIND_W - 1) {1'b0}}, sweep_history_reg[age]};
+      if ((age > 0) && stage_drop_reg[age-1] && sweep_history_reg[age]) begin
+        rewind = sweeps_since;
+      end
+    end
+  end
+
+  wire [HISTORY_W-1:0] sweep_history_next = {sweep_history_reg[HISTORY_W-2:0], op_sweep};
+
+  msf_tmr_reg #(
+      .WIDTH(NUM_CHECKS + HISTORY_W)
+  ) u_sweep_repeat (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({stage_drop_next, sweep_history_next}),
+      .q({stage_drop_reg, sweep_history_reg}),
+      .mismatch(mismatch[9])
+  );
+
+  // Step the sweep and initialization address, or step it back to repeat
+  wire [BIN_W-1:0] rewind_addr = {{(BIN_W - REWIND_W) {1'b0}}, rewind};
+  wire [BIN_W-1:0] visit_back = visit_addr_reg - rewind_addr +
+      ((visit_addr_reg < rewind_addr) ? BIN_WRAP : {BIN_W{1'b0}});
+  wire [BIN_W-1:0] visit_step = (visit_addr_reg == LAST_BIN) ? {BIN_W{1'b0}} :
+      visit_addr_reg + {{(BIN_W - 1) {1'b0}}, 1'b1};
+  wire [BIN_W-1:0] visit_addr_next = (rewind != {REWIND_W{1'b0}}) ? visit_back :
+      ((op_init || op_sweep) ? visit_step : visit_addr_reg);
 
   msf_tmr_reg #(
       .WIDTH(BIN_W)
@@ -204,14 +265,15 @@ module msf_voter #(
   wire [SEQ_W-1:0] modify_seq_reg;
   wire [SEQ_W-1:0] write_seq_reg;
   wire [SEQ_W-1:0] offer_seq_reg;
-  wire [2:0] close_valid_reg;
+  wire [CLOSE_STAGES-1:0] close_valid_reg;
   wire [SEQ_W-1:0] read_close_seq_reg;
   wire [SEQ_W-1:0] modify_close_seq_reg;
   wire [SEQ_W-1:0] write_close_seq_reg;
   wire m_close_valid_reg;
   wire [SEQ_W-1:0] m_close_seq_reg;
-  wire [2:0] close_valid_next = resync_load ? 3'b000 : {close_valid_reg[1:0], s_close_valid};
-  wire m_close_valid_next = close_valid_reg[2] && !resync_load;
+  wire [CLOSE_STAGES-1:0] close_valid_next = resync_load ? {CLOSE_STAGES{1'b0}} :
+      {close_valid_reg[CLOSE_STAGES-2:0], s_close_valid};
+  wire m_close_valid_next = close_valid_reg[CLOSE_STAGES-1] && !resync_load;
 
   msf_tmr_reg #(
       .WIDTH(4 * SEQ_W)
@@ -225,7 +287,7 @@ module msf_voter #(
   );
 
   msf_tmr_reg #(
-      .WIDTH(4 + 4 * SEQ_W)
+      .WIDTH((CLOSE_STAGES + 1) * (1 + SEQ_W))
   ) u_close_pipe (
       .clk(clk),
       .rst(rst),
@@ -401,7 +463,8 @@ module msf_voter #(
           .BIN_W(BIN_W),
           .OFFSET_W(OFFSET_W),
           .OFFSET_CODE_W(OFFSET_CODE_W),
-          .CELL_COUNT_W(CELL_COUNT_W)
+          .CELL_COUNT_W(CELL_COUNT_W),
+          .NUM_CHECKS(NUM_CHECKS)
       ) u_lane (
           .clk(clk),
           .rst(rst),
@@ -425,6 +488,7 @@ module msf_voter #(
           .offer_count(m_offer_count[slope*COUNT_W+:COUNT_W]),
           .cell_errors(lane_cell_errors[slope*CELL_COUNT_W+:CELL_COUNT_W]),
           .pipe_errors(lane_pipe_errors[slope*2+:2]),
+          .stage_drop(lane_stage_drop[slope*NUM_CHECKS+:NUM_CHECKS]),
           .offset_error(lane_offset_error[slope]),
           .vote_mismatch(lane_mismatch[slope])
       );

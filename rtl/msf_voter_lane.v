@@ -12,7 +12,9 @@ module msf_voter_lane #(
     parameter BIN_W = $clog2(NUM_BINS),
     parameter OFFSET_W = CENT_W + 1,
     parameter OFFSET_CODE_W = OFFSET_W + `MSF_ECC_OFFSET_W,
-    parameter CELL_COUNT_W = $clog2(`MSF_ACC_BANKS + 1)
+    parameter CELL_COUNT_W = $clog2(`MSF_ACC_BANKS + 1),
+    parameter NUM_CHECKS = 3,
+    parameter CHECK_COUNT_W = $clog2(NUM_CHECKS + 1)
 ) (
     input clk,
     input rst,
@@ -35,7 +37,8 @@ module msf_voter_lane #(
     output [NUM_LAYERS-1:0] offer_mask,
     output [`MSF_VOTE_COUNT_W-1:0] offer_count,
     output [CELL_COUNT_W-1:0] cell_errors,
-    output [1:0] pipe_errors,
+    output [CHECK_COUNT_W-1:0] pipe_errors,
+    output [NUM_CHECKS-1:0] stage_drop,
     output offset_error,
     output vote_mismatch
 );
@@ -382,10 +385,14 @@ module msf_voter_lane #(
   end
 
   // Report every failed check and every bad cell removed
-  assign pipe_errors = {1'b0, read_parity_fail} + {1'b0, modify_parity_fail} +
-      {1'b0, write_parity_fail};
+  assign pipe_errors = {{(CHECK_COUNT_W - 1) {1'b0}}, read_parity_fail} +
+      {{(CHECK_COUNT_W - 1) {1'b0}}, modify_parity_fail} +
+      {{(CHECK_COUNT_W - 1) {1'b0}}, write_parity_fail};
   assign cell_errors = write_enable ? write_cell_errors_reg : {CELL_COUNT_W{1'b0}};
   assign offset_error = read_offset_error_reg;
+
+  // Report the stage of every dropped operation
+  assign stage_drop = {write_parity_fail, modify_parity_fail, read_parity_fail};
 
   assign offer_valid = offer_valid_reg;
   assign offer_bin = offer_bin_reg;

@@ -730,6 +730,7 @@ module msf_upset #(
     add_voted("u_voter", "u_seq_pipe", 32);
     add_voted("u_voter", "u_close_pipe", 36);
     add_voted("u_voter", "u_table_err", 9);
+    add_voted("u_voter", "u_sweep_repeat", 7);
     add_voted("u_lane", "u_offer_valid", 1, NUM_SLOPES);
     add_voted("u_hitbuf", "u_overflow", 9);
 

@@ -136,11 +136,9 @@ reports them without failing. Nothing here fails CI.
 - Found by reading, not yet shown by a test: the collector's close and
   snapshot crossing registers, its engine crossing and its overflow report
   are not voted, so one upset can write one crossing's result or
-  CANDIDATES flag into another crossing. A sweep dropped by a failed lane
-  check leaves its word unvisited for up to two passes (over 1,152 cycles
-  under a backlog), so a cell of crossing k can survive into k + 128. A
-  hit-buffer overflow of the cluster in the merge output with a resync is
-  counted although its crossing is discarded.
+  CANDIDATES flag into another crossing. A hit-buffer overflow of the
+  cluster in the merge output with a resync is counted although its crossing
+  is discarded.
 - Top-level runs that fail today (`make test-known`):
   - `watchdog_close` in both builds: the simulation passes its own checks
     (one watchdog resync in the crossing the specification gives, alignment
