@@ -1,9 +1,7 @@
 // Voter checker
 
 module msf_voter_checker #(
-    parameter NUM_SLOPES = 64,
-    parameter NUM_BINS = 128,
-    parameter BIN_W = 7
+    parameter NUM_SLOPES = 64
 ) (
     input                  clk,
     input                  rst,
@@ -21,25 +19,18 @@ module msf_voter_checker #(
     input [           7:0] m_close_seq,
     input [           6:0] credit,
     input [           7:0] closed_through,
-    input                  op_sweep,
-    input                  op_init,
-    input [     BIN_W-1:0] visit_addr
+    input                  op_sweep
 );
 
   // Offers and closes leave four cycles after the merge output register
   localparam LATENCY = 4;
   localparam CREDIT_MAX = 64;
-  localparam VISIT_LIMIT = 1024;
-  localparam AGE_W = 11;
 
   reg     [LATENCY:1] clu_pipe_valid;
   reg     [      7:0] clu_pipe_seq                              [   1:LATENCY];
   reg     [LATENCY:1] close_pipe_valid;
   reg     [      7:0] close_pipe_seq                            [   1:LATENCY];
-  reg     [AGE_W-1:0] visit_age                                 [0:NUM_BINS-1];
-  reg     [AGE_W-1:0] oldest_age;
   integer             stage;
-  integer             word;
 
   wire    [      7:0] clu_step = s_clu_seq - closed_through;
   wire    [      7:0] close_step = s_close_seq - closed_through;
@@ -60,30 +51,6 @@ module msf_voter_checker #(
       close_pipe_seq[stage] <= close_pipe_seq[stage-1];
     end
   end
-
-  // Age every word since its last sweep or initialization visit
-  always @(posedge clk) begin
-    for (word = 0; word < NUM_BINS; word = word + 1) begin
-      if (rst || ((op_sweep || op_init) && (visit_addr == word[BIN_W-1:0]))) begin
-        visit_age[word] <= '0;
-      end else if (visit_age[word] != {AGE_W{1'b1}}) begin
-        visit_age[word] <= visit_age[word] + 1'b1;
-      end
-    end
-  end
-
-  always @* begin
-    oldest_age = '0;
-    for (word = 0; word < NUM_BINS; word = word + 1) begin
-      if (visit_age[word] > oldest_age) begin
-        oldest_age = visit_age[word];
-      end
-    end
-  end
-
-  // Sweep visit gap
-  assert property (@(posedge clk) disable iff (rst) oldest_age < VISIT_LIMIT)
-  else $error("voter: a word was not swept for %0d cycles", oldest_age);
 
   // Sweep credit
   assert property (@(posedge clk) disable iff (rst) credit <= CREDIT_MAX)
@@ -159,9 +126,7 @@ module msf_voter_checker #(
 endmodule
 
 bind msf_voter msf_voter_checker #(
-    .NUM_SLOPES(NUM_SLOPES),
-    .NUM_BINS(NUM_BINS),
-    .BIN_W(BIN_W)
+    .NUM_SLOPES(NUM_SLOPES)
 ) u_voter_checker (
     .clk(clk),
     .rst(rst),
@@ -179,7 +144,5 @@ bind msf_voter msf_voter_checker #(
     .m_close_seq(m_close_seq),
     .credit(credit_reg),
     .closed_through(closed_through_reg),
-    .op_sweep(op_sweep),
-    .op_init(op_init),
-    .visit_addr(visit_addr_reg)
+    .op_sweep(op_sweep)
 );

@@ -8,4 +8,5 @@ dv/tb/msf_ecc_pkg.sv
 rtl/msf_voter_lane.v
 rtl/msf_voter.v
 dv/checkers/msf_voter_checker.sv
+dv/checkers/msf_voter_lane_checker.sv
 dv/unit/voter/tb_voter.sv
