@@ -41,13 +41,13 @@ module tb_voter
   localparam WINDOW_CLOSE = `MSF_CYC_CLOSE;
   localparam DEADLINE = `MSF_CYC_DEADLINE;
   localparam OPEN_SPAN = 16;
-  localparam VISIT_LIMIT = 1024;
+  localparam VISIT_BOUND = 800;
 
   // Offers leave four cycles after the cluster, and its RAM write is one cycle earlier
   localparam OUT_LATENCY = 4;
   localparam WRITE_LATENCY = 3;
   localparam RING = 16;
-  localparam VOTED_TARGETS = 10;
+  localparam VOTED_TARGETS = 11;
   localparam MAX_ERRORS = 20;
   localparam CYCLE_LIMIT = 200000;
 
@@ -140,7 +140,9 @@ module tb_voter
   logic [VOTE_W-1:0] ref_cell[NS][NI][256];
   logic [WORD_W-1:0] mirror[NS][NI];
   bit mirror_known[NS][NI];
-  int visit_cycle[NI];
+  int visit_cycle[NS][NI];
+  int visit_gap[NS][NI];
+  int longest_gap = 0;
 
   // RAM write ports of every lane
   logic [NS-1:0] tap_wr_en;
@@ -177,6 +179,7 @@ module tb_voter
   // Loop bounds kept in variables, so that the simulator does not unroll the checks
   int lane_total;
   int word_total;
+  int scan_lane = 0;
 
   // Sequencer controls
   int avoid_lane = -1;
@@ -187,6 +190,7 @@ module tb_voter
   bit scan_request = 1'b0;
   logic [NS-1:0] scan_bad;
   logic [NS-1:0] flip_write_valid = '0;
+  logic [NS-1:0] flip_read_visit = '0;
 
   // Resync and voted-target upsets
   bit resync_request = 1'b0;
@@ -527,6 +531,7 @@ module tb_voter
     int addr;
     int sweep_addr;
     int writers;
+    int dropped;
     int bank;
     int crossing7;
     int ct_old;
@@ -565,8 +570,8 @@ module tb_voter
           end
           mirror[lane][addr] = '0;
           mirror_known[lane][addr] = 1'b1;
+          visit_cycle[lane][addr] = cyc;
         end
-        visit_cycle[sweep_addr] = cyc;
       end
       ENTRY_CLUSTER: begin
         bank = ent_acc_bank[slot];
@@ -632,17 +637,25 @@ module tb_voter
         end
       end
       ENTRY_IDLE: begin
-        if ((writers != 0) && (writers != NS)) begin
-          fail($sformatf("sweep wrote %0d lanes", writers));
+        dropped = 0;
+        for (int lane = 0; lane < lane_total; lane++) begin
+          dropped += int'(ent_inject[slot][lane]);
         end
-        if (writers == NS) begin
+        if ((writers != 0) && (writers != NS - dropped)) begin
+          fail($sformatf("sweep wrote %0d lanes with %0d dropped", writers, dropped));
+        end
+        if (writers != 0) begin
           ct_old = ct_hist[(cyc-6)&(RING-1)];
           ct_new = ct_hist[(cyc-1)&(RING-1)];
-          sweep_addr = int'(tap_wr_addr[0]);
           for (int lane = 0; lane < lane_total; lane++) begin
+            if (tap_wr_en[lane] !== 1'b1) begin
+              continue;
+            end
             addr = int'(tap_wr_addr[lane]);
             data = tap_wr_data[lane];
-            if (addr != sweep_addr) begin
+            if (sweep_addr < 0) begin
+              sweep_addr = addr;
+            end else if (addr != sweep_addr) begin
               fail("sweep words differ between lanes");
               continue;
             end
@@ -676,12 +689,18 @@ module tb_voter
               end
             end
             mirror[lane][addr] = data;
+
+            // Visit gap of this lane's word
+            visit_gap[lane][addr] = cyc - visit_cycle[lane][addr];
+            if (is_live(cyc) && (visit_gap[lane][addr] > VISIT_BOUND)) begin
+              fail($sformatf("lane %0d word %0d swept after %0d cycles", lane, addr,
+                             visit_gap[lane][addr]));
+            end
+            if (is_live(cyc) && (visit_gap[lane][addr] > longest_gap)) begin
+              longest_gap = visit_gap[lane][addr];
+            end
+            visit_cycle[lane][addr] = cyc;
           end
-          if (is_live(cyc) && (cyc - visit_cycle[sweep_addr] > VISIT_LIMIT)) begin
-            fail($sformatf(
-                 "word %0d swept after %0d cycles", sweep_addr, cyc - visit_cycle[sweep_addr]));
-          end
-          visit_cycle[sweep_addr] = cyc;
           last_sweep_cycle = cyc;
           last_sweep_addr = sweep_addr;
           last_lane_sweep_cycle = cyc;
@@ -722,8 +741,10 @@ module tb_voter
       fail("initialization ended early");
     end
     if (cyc == live_start) begin
-      for (int word = 0; word < word_total; word++) begin
-        visit_cycle[word] = cyc;
+      for (int lane = 0; lane < lane_total; lane++) begin
+        for (int word = 0; word < word_total; word++) begin
+          visit_cycle[lane][word] = cyc;
+        end
       end
     end
 
@@ -894,11 +915,14 @@ module tb_voter
           end
         end
       end
+      // Scan the words of one lane a cycle for a visit that never came
       if (is_live(cyc)) begin
+        scan_lane = (scan_lane + 1) % lane_total;
         for (int word = 0; word < word_total; word++) begin
-          if (cyc - visit_cycle[word] > VISIT_LIMIT + WRITE_LATENCY) begin
-            fail($sformatf("word %0d not swept for %0d cycles", word, cyc - visit_cycle[word]));
-            visit_cycle[word] = cyc;
+          if (cyc - visit_cycle[scan_lane][word] > VISIT_BOUND + WRITE_LATENCY) begin
+            fail($sformatf("lane %0d word %0d not swept for %0d cycles", scan_lane, word,
+                           cyc - visit_cycle[scan_lane][word]));
+            visit_cycle[scan_lane][word] = cyc;
           end
         end
       end
@@ -932,6 +956,11 @@ module tb_voter
     // Raise or clear the write-stage valid bit of this lane on request
     always @(posedge flip_write_valid[lane]) begin
       dut.gen_lane[lane].u_lane.write_valid_reg = !dut.gen_lane[lane].u_lane.write_valid_reg;
+    end
+
+    // Flip the low bit of the read-stage visit address of this lane on request
+    always @(posedge flip_read_visit[lane]) begin
+      dut.gen_lane[lane].u_lane.read_visit_reg[0] = !dut.gen_lane[lane].u_lane.read_visit_reg[0];
     end
   end
 
@@ -1521,6 +1550,112 @@ module tb_voter
     full_scan("alias");
   endtask
 
+  // Directed: the first sweep of a word after its crossing closed fails the
+  // read-stage check in one lane under a backlog. The repeated sweep must
+  // reach the word within the visit bound, and crossing k + 128 must find the
+  // cell of k empty.
+  task automatic test_dropped_sweep();
+    int crossing;
+    int seq;
+    int word;
+    int lane;
+    int layer;
+    int centroid;
+    int seen;
+    int issue;
+    int dropped_cycle;
+    logic [CELL_W-1:0] item;
+    $display("voter: sweep dropped in the read stage under a backlog");
+
+    // Drain the credit, then take a word the moment the sweep has written it
+    hold_close = 1'b1;
+    idle(120);
+    crossing = closed_now() + 1;
+    wait_open(crossing);
+    crossing = closed_now() + 1;
+    seq = crossing & 255;
+    centroid = -1;
+    lane = 0;
+    layer = 0;
+    word = 0;
+    for (int tries = 0; tries < 8 && centroid < 0; tries++) begin
+      seen = last_sweep_cycle;
+      while (last_sweep_cycle == seen) begin
+        idle(1);
+      end
+      word = last_sweep_addr;
+      for (lane = 0; lane < lane_total && centroid < 0; lane++) begin
+        for (layer = 0; layer < L && centroid < 0; layer++) begin
+          centroid = find_centroid(lane, bank_tab[seq], layer, word);
+        end
+      end
+    end
+    if (centroid < 0) begin
+      fail("no lane reaches a freshly swept word");
+      hold_close = 1'b0;
+      return;
+    end
+    lane--;
+    layer--;
+
+    // Vote k into the word, then keep a backlog without touching it
+    send(crossing, layer, centroid);
+    $display("voter: crossing %0d voted lane %0d word %0d at cycle %0d", crossing, lane, word, cyc);
+    bank_hold  = 1'b1;
+    hold_close = 1'b0;
+    fast_close = 1'b1;
+
+    // Drop the first sweep of the word after k has closed
+    issue = -1;
+    while (issue < 0) begin
+      random_traffic(1, 100, lane, word);
+      #1;
+      if ((dut.op_sweep === 1'b1) && (int'(dut.visit_addr_reg) == word) &&
+          (closed_through >= crossing)) begin
+        issue = cyc;
+      end
+    end
+    @(posedge clk);
+    #1;
+    flip_read_visit[lane] = 1'b1;
+    #1;
+    flip_read_visit[lane] = 1'b0;
+    ent_inject[issue&(RING-1)][lane] = 1'b1;
+    pipe_expect++;
+    dropped_cycle = issue + WRITE_LATENCY;
+    $display("voter: sweep of word %0d dropped in lane %0d, issued at cycle %0d", word, lane, issue);
+
+    // The word must be swept again in that lane within the bound
+    while ((visit_cycle[lane][word] <= dropped_cycle) && (cyc < dropped_cycle + VISIT_BOUND)) begin
+      random_traffic(1, 100, lane, word);
+    end
+    if (visit_cycle[lane][word] <= dropped_cycle) begin
+      fail($sformatf("lane %0d word %0d not swept again after the dropped sweep", lane, word));
+    end else begin
+      $display("voter: word %0d swept again at cycle %0d, %0d cycles after the last visit",
+               word, visit_cycle[lane][word], visit_gap[lane][word]);
+    end
+
+    // Crossing k + 128 has the bank and tag of k and must vote from an empty cell
+    while (closed_through < crossing + 126) begin
+      random_traffic(1, 100, lane, word);
+    end
+    hold_close = 1'b1;
+    fast_close = 1'b0;
+    wait_open(crossing + 128);
+    seq  = (crossing + 128) & 255;
+    item = word_cell(mirror[lane][word], seq & 7);
+    if (cell_votes(item, seq) != '0) begin
+      fail($sformatf("crossing %0d finds the cell of %0d in lane %0d word %0d", crossing + 128,
+                     crossing, lane, word));
+    end
+    send(crossing + 128, layer, centroid);
+    hold_close = 1'b0;
+    bank_hold  = 1'b0;
+    idle(6);
+    full_scan("dropped sweep");
+  endtask
+
   // Resync in mid-traffic: nothing older leaves, later crossings vote from empty cells
   task automatic test_resync();
     int drops;
@@ -1630,9 +1765,18 @@ module tb_voter
       28:
       dut.gen_lane[NS-1].u_lane.u_offer_valid.u_copy_b.value_reg[0] =
           !dut.gen_lane[NS-1].u_lane.u_offer_valid.u_copy_b.value_reg[0];
-      default:
+      29:
       dut.gen_lane[0].u_lane.u_offer_valid.u_copy_c.value_reg[0] =
           !dut.gen_lane[0].u_lane.u_offer_valid.u_copy_c.value_reg[0];
+      30:
+      dut.u_sweep_repeat.u_copy_a.value_reg[bit_index%7] =
+          !dut.u_sweep_repeat.u_copy_a.value_reg[bit_index%7];
+      31:
+      dut.u_sweep_repeat.u_copy_b.value_reg[bit_index%7] =
+          !dut.u_sweep_repeat.u_copy_b.value_reg[bit_index%7];
+      default:
+      dut.u_sweep_repeat.u_copy_c.value_reg[bit_index%7] =
+          !dut.u_sweep_repeat.u_copy_c.value_reg[bit_index%7];
     endcase
   endtask
 
@@ -1732,6 +1876,7 @@ module tb_voter
     full_scan("60 percent");
 
     test_alias();
+    test_dropped_sweep();
     test_resync();
     test_voted();
     if (mismatch_total != 3 * VOTED_TARGETS + 3) begin
@@ -1763,6 +1908,7 @@ module tb_voter
              cov_close_offers, cov_out_of_range, cov_alias_empty, cov_first_cycle);
     $display("voter: resync dropped %0d votes and %0d closes in flight", cov_resync_drop,
              cov_resync_flush);
+    $display("voter: longest sweep gap %0d cycles", longest_gap);
     if ((cov_forward[1][1] == 0) || (cov_forward[1][0] == 0) || (cov_forward[2][1] == 0) ||
         (cov_forward[2][0] == 0) || (cov_vote_sweep[1] == 0) || (cov_vote_sweep[2] == 0) ||
         (cov_sweep_vote[1] == 0) || (cov_sweep_vote[2] == 0) || (cov_saturate == 0) ||
