@@ -68,7 +68,8 @@ the same for the small build.
   cell parity and a paced background sweep that keeps every word within the
   tag lifetime. Every lane stage checks the parity of its crossing, bank,
   address and write-enable fields and drops and counts a failing operation,
-  and the merge output and the crossing pipelines beside the lanes are voted.
+  a dropped sweep is repeated, and the merge output and the crossing
+  pipelines beside the lanes are voted.
 - Candidate collector with two slots per lane and crossing, 3x3 ghost
   removal and top-K ranking, one crossing per cycle.
 - Fitter with roads centred on the bin, the nearest hit per layer chosen in
