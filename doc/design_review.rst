@@ -277,4 +277,6 @@ DR-25 was found by reading the voter RTL after the stage checks were added.
        first sweep of a word after its crossing closed, under a backlog, the
        word swept again within 800 cycles and crossing k + 128 voting from an
        empty cell, against the test's own reference) in both builds, and the
-       voter lane checker in every run.
+       voter lane checker in every run. A copy of the RTL without the repeat
+       fails the case in the large build, with a gap of 848 cycles and the
+       cell of k read by k + 128.
