@@ -1220,6 +1220,7 @@ module msf_upset #(
   // clock edge at which the merge must pop both heads.
   task automatic upset_heads(int tries);
     int monitor[2];
+    int pop[2];
     logic [63:0] original[2];
     int cycle;
     int owner;
@@ -1239,6 +1240,8 @@ module msf_upset #(
       cycle = int'(cycle_count);
       original[0] = 64'(tb_top.dut.g_port[0].u_intake_port.head_entry);
       original[1] = 64'(tb_top.dut.g_port[1].u_intake_port.head_entry);
+      pop[0] = msf_upset_pkg::port_pops[monitor[0]];
+      pop[1] = msf_upset_pkg::port_pops[monitor[1]];
 
       // Leave a head that an earlier upset has flipped, because a second flip would restore its
       // parity over a wrong field
@@ -1271,6 +1274,7 @@ module msf_upset #(
         owner = crossing_of(int'(original[port][SeqLsb+:8]));
         $fdisplay(log_fd, "E %0d", owner);
         entry_cycle.push_back(cycle);
+        entry_pop.push_back(pop[port]);
         entry_port.push_back(msf_upset_pkg::port_path[monitor[port]]);
         entry_flip.push_back(64'(1) << ParityBit);
         entry_value.push_back(original[port] ^ entry_flip[$]);
