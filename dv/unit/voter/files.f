@@ -9,4 +9,5 @@ rtl/msf_voter_lane.v
 rtl/msf_voter.v
 dv/checkers/msf_voter_checker.sv
 dv/checkers/msf_voter_cell_checker.sv
+dv/checkers/msf_voter_lane_checker.sv
 dv/unit/voter/tb_voter.sv

@@ -72,7 +72,8 @@ the same for the small build.
   cell parity and a paced background sweep that keeps every word within the
   tag lifetime. Every lane stage checks the parity of its crossing, bank,
   address and write-enable fields and drops and counts a failing operation,
-  and the merge output and the crossing pipelines beside the lanes are voted.
+  a dropped sweep is repeated, and the merge output and the crossing
+  pipelines beside the lanes are voted.
 - Candidate collector with two slots per lane and crossing, 3x3 ghost
   removal and top-K ranking, one crossing per cycle.
 - Fitter with roads centred on the bin, the nearest hit per layer chosen in
@@ -128,17 +129,6 @@ or a weakness found so far. Tests that fail are listed in
 `TOP_KNOWN_FAILING` in `dv/tb/top.mk` and run by `make test-known`, which
 reports them without failing. Nothing here fails CI.
 
-- Found by reading, not yet shown by a test: a sweep dropped by a failed lane
-  check leaves its word unvisited for up to two passes (over 1,152 cycles
-  under a backlog), so a cell of crossing k can survive into k + 128.
-- Top-level runs that fail today (`make test-known`):
-  - `upsets` in both builds: of each pair of voted registers flipped in one
-    cycle, `VOTES_TIMER`, `VOTES_INTAKE`, `VOTES_COLLECTOR`, `VOTES_FITTER`,
-    `VOTES_FRAMER`, `VOTES_CONFIG`, `VOTES_FCMD`, `VOTES_I2C` and
-    `VOTE_MISMATCHES` count one, where the interface specification counts
-    every register corrected. These units still count cycles. `VOTES_MERGE`,
-    `VOTES_VOTER` and `VOTES_COUNTERS` count both, and every frame matches
-    the model.
 - Bandwidth limit of the small build: its two ports carry four layers and
   cannot carry every strip within its window at Poisson mean 6, so `make
   loss` fails for the small build. Over 100,000 crossings the front-end
