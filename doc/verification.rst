@@ -535,7 +535,7 @@ that feeds them, and checks immediate assertions. Yosys reads the sources with
 its built-in slang front end. ``scripts/formal.py`` runs every task of every
 ``.sby`` file, ``JOBS`` tasks at a time, and prints the result, the depth and
 the run time of each. A proof that fails, errors or stays undecided fails
-the target. The target is not part of ``.ci/run``.
+the target, and ``.ci/run`` runs it.
 
 ==============  ================================  ==========================  ===========
 Proof           Units and parameters              Result                      Time

@@ -1,5 +1,7 @@
 // One frame per crossing proof
 
+`include "msf_defs.vh"
+
 module formal_framer #(
     parameter NUM_LAYERS = 4,
     parameter NUM_STRIPS = 256,
@@ -51,9 +53,9 @@ module formal_framer #(
   wire         init_busy;
   wire [  7:0] first_live;
   wire [127:0] history;
-  wire         timer_mismatch;
+  wire [`MSF_VOTES_TIMER_W-1:0] timer_mismatch;
   wire         slot_missing_valid;
-  wire         framer_mismatch;
+  wire [`MSF_VOTES_FRAMER_W-1:0] framer_mismatch;
   wire [ 15:0] m_link_data;
 
   msf_timer u_timer (
@@ -71,7 +73,7 @@ module formal_framer #(
       .init_busy    (init_busy),
       .first_live   (first_live),
       .history      (history),
-      .vote_mismatch(timer_mismatch)
+      .vote_mismatch_count(timer_mismatch)
   );
 
   msf_framer #(
@@ -112,7 +114,7 @@ module formal_framer #(
       .cal_valid         (cal_valid),
       .cal_seq           (cal_seq),
       .slot_missing_valid(slot_missing_valid),
-      .vote_mismatch     (framer_mismatch),
+      .vote_mismatch_count(framer_mismatch),
       .m_link_data       (m_link_data)
   );
 

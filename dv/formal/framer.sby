@@ -8,7 +8,7 @@ depth 28
 abc bmc3
 
 [script]
-read_slang --top formal_framer formal_framer.sv msf_timer.v msf_framer.v msf_crc16.v msf_tmr_reg.v msf_tmr_copy.v
+read_slang --top formal_framer formal_framer.sv msf_timer.v msf_framer.v msf_crc16.v msf_tmr_reg.v msf_tmr_copy.v msf_count_ones.v
 prep -top formal_framer
 memory_map
 opt -fast
@@ -23,4 +23,5 @@ formal_framer.sv
 ../../rtl/msf_crc16.v
 ../../rtl/msf_tmr_reg.v
 ../../rtl/msf_tmr_copy.v
+../../rtl/msf_count_ones.v
 ../../rtl/msf_defs.vh

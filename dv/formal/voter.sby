@@ -19,11 +19,11 @@ start0: depth 5
 abc bmc3
 
 [script]
-lane0: read_slang -G CHECK_LANE=0 --top formal_voter formal_voter.sv msf_voter.v msf_voter_lane.v msf_ram_1r1w.v msf_secded_enc.v msf_secded_dec.v msf_tmr_reg.v msf_tmr_copy.v
-lane1: read_slang -G CHECK_LANE=1 --top formal_voter formal_voter.sv msf_voter.v msf_voter_lane.v msf_ram_1r1w.v msf_secded_enc.v msf_secded_dec.v msf_tmr_reg.v msf_tmr_copy.v
-lane2: read_slang -G CHECK_LANE=2 --top formal_voter formal_voter.sv msf_voter.v msf_voter_lane.v msf_ram_1r1w.v msf_secded_enc.v msf_secded_dec.v msf_tmr_reg.v msf_tmr_copy.v
-lane3: read_slang -G CHECK_LANE=3 --top formal_voter formal_voter.sv msf_voter.v msf_voter_lane.v msf_ram_1r1w.v msf_secded_enc.v msf_secded_dec.v msf_tmr_reg.v msf_tmr_copy.v
-start0: read_slang -G CHECK_LANE=0 -G FREE_START=1 --top formal_voter formal_voter.sv msf_voter.v msf_voter_lane.v msf_ram_1r1w.v msf_secded_enc.v msf_secded_dec.v msf_tmr_reg.v msf_tmr_copy.v
+lane0: read_slang -G CHECK_LANE=0 --top formal_voter formal_voter.sv msf_voter.v msf_voter_lane.v msf_ram_1r1w.v msf_secded_enc.v msf_secded_dec.v msf_tmr_reg.v msf_tmr_copy.v msf_count_ones.v
+lane1: read_slang -G CHECK_LANE=1 --top formal_voter formal_voter.sv msf_voter.v msf_voter_lane.v msf_ram_1r1w.v msf_secded_enc.v msf_secded_dec.v msf_tmr_reg.v msf_tmr_copy.v msf_count_ones.v
+lane2: read_slang -G CHECK_LANE=2 --top formal_voter formal_voter.sv msf_voter.v msf_voter_lane.v msf_ram_1r1w.v msf_secded_enc.v msf_secded_dec.v msf_tmr_reg.v msf_tmr_copy.v msf_count_ones.v
+lane3: read_slang -G CHECK_LANE=3 --top formal_voter formal_voter.sv msf_voter.v msf_voter_lane.v msf_ram_1r1w.v msf_secded_enc.v msf_secded_dec.v msf_tmr_reg.v msf_tmr_copy.v msf_count_ones.v
+start0: read_slang -G CHECK_LANE=0 -G FREE_START=1 --top formal_voter formal_voter.sv msf_voter.v msf_voter_lane.v msf_ram_1r1w.v msf_secded_enc.v msf_secded_dec.v msf_tmr_reg.v msf_tmr_copy.v msf_count_ones.v
 prep -top formal_voter
 memory_map
 opt -fast
@@ -40,5 +40,6 @@ formal_voter.sv
 ../../rtl/msf_secded_dec.v
 ../../rtl/msf_tmr_reg.v
 ../../rtl/msf_tmr_copy.v
+../../rtl/msf_count_ones.v
 ../../rtl/msf_defs.vh
 ../../rtl/msf_secded.vh

@@ -42,18 +42,19 @@ The test command is `.ci/run`. It runs these targets:
 | `make lint` | Verilator `-Wall` and slang on both builds, and a C syntax check of `sw/msf_regs.h` |
 | `make test` | model self-test, unit tests, top-level tests of both builds |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs of the voted register, the framer and the Hough cells at small sizes (below) |
 | `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (34 rows, 30 active, 3 proved equivalent, 1 waived) |
+| `make mutants-prove` | eqy and SymbiYosys proofs of the planted faults marked equivalent |
 
 Longer runs are `make loss`, `make efficiency` and `make loss-occupancy`
-(the small build's loss run below the target occupancy). `make mutants-prove`
-proves the planted faults marked equivalent with eqy and SymbiYosys (the
-SymbiYosys miters read the RTL with the yosys-slang plugin), and `make
-mutants-check` checks that every planted-fault row is at its line. `make coverage`
+(the small build's loss run below the target occupancy). The SymbiYosys
+miters of `make mutants-prove` and the proofs of `make formal` read the RTL
+with the yosys-slang plugin, and `make mutants-check` checks that every
+planted-fault row is at its line. `make coverage`
 rebuilds the unit and top-level testbenches with line, branch and user
 coverage, repeats the runs of `make test` and reports the RTL's line and
 branch coverage per file, as described in `doc/verification.rst`. It is not
-part of `.ci/run`. `make formal` runs the SymbiYosys proofs in `dv/formal`
-and is not part of `.ci/run` either. `make synth` synthesizes the large
+part of `.ci/run`. `make synth` synthesizes the large
 build on ASAP7 through the OpenROAD flow (`FLOW_HOME` must point at it) and writes per-unit cells, flops, macros and
 the worst setup paths to `build/synth/report.txt`, and `make synth-small` does
 the same for the small build.
@@ -146,8 +147,9 @@ reports them without failing. Nothing here fails CI.
   only.
 - Synthesis (`make synth`, 1 hour 47 minutes of Yosys) last finished on
   the RTL before the intake hit fields were voted, the merge took its new
-  close rule, every unit counted its corrected registers and the collector
-  and voter changes below. Those changes are not timed. The new intake
+  close rule, every unit counted its corrected registers, the collector
+  voted its close, bank, crossing and overflow registers and the voter began
+  to repeat a dropped sweep. Those changes are not timed. The new intake
   match runs from the hit port pins through a 15-bit compare to a voted
   register. Placement and routing (`make pnr`) have not been run, so wire
   delay and the buffering of the resync action's fan-out to every unit are
@@ -232,8 +234,8 @@ reports them without failing. Nothing here fails CI.
   as reached. Only the checkers' three `cover property` statements are.
 - Verilator counts lines on procedural statements only, so a continuous
   assignment is measured by the branches of its conditional operators alone.
-- `make formal` and `make coverage` are not run by `.ci/run`, and `make pnr`
-  has not been run.
+- `make coverage` is not run by `.ci/run`, because it takes over three hours,
+  and `make pnr` has not been run.
 - The formal proofs of the framer (28 cycles) and of the Hough cells (16
   cycles from reset, one lane a task, and 5 cycles from a free state) are
   bounded. The cell proof runs without resync,
