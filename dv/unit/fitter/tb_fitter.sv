@@ -460,6 +460,7 @@ module tb_fitter;
   ) u_hitbuf (
       .clk           (clk),
       .rst           (rst),
+      .resync_load   (resync_load),
       .xing_start    (xing_start),
       .seq           (seq),
       .s_clu_valid   (clu_valid),
@@ -473,11 +474,12 @@ module tb_fitter;
       .ovf_seq       (buf_ovf_seq)
   );
 
-  // Compare the hit buffer with its model once a crossing is complete
+  // Compare the hit buffer with its model once a crossing is complete. A
+  // crossing discarded by the resync may have lost its last cluster there.
   always @(posedge clk) begin
     logic [CENT_BITS-1:0] used;
     if (!rst && !rst_prev && hb_mdl_xing >= 0 && hb_mdl_xing < num_xings
-        && cycle >= `MSF_XING_CYCLES * hb_mdl_xing + WRITE_DONE) begin
+        && !discarded(hb_mdl_xing) && cycle >= `MSF_XING_CYCLES * hb_mdl_xing + WRITE_DONE) begin
       for (int i = 0; i < SLOT_BITS; i++) used[i*CENT_W+:CENT_W] = {CENT_W{hb_rd_valid[i]}};
       hb_compares++;
       if (buf_rd_valid != hb_rd_valid || (buf_rd_centroid & used) != (hb_rd_centroid & used)) begin
@@ -593,7 +595,9 @@ module tb_fitter;
       if (discarded(n)) begin
         if (seen[n]) error($sformatf("crossing %0d was fitted across the resync", n));
       end else if (!seen[n]) error($sformatf("no result for crossing %0d", n));
-      if (ovf_seen[n] != num_ovf[n]) begin
+      // The cluster presented with the resync is removed uncounted, so a
+      // discarded crossing may count one overflow fewer.
+      if (ovf_seen[n] > num_ovf[n] || ovf_seen[n] + (discarded(n) ? 1 : 0) < num_ovf[n]) begin
         error($sformatf(
               "crossing %0d: %0d hit-buffer overflows, expected %0d", n, ovf_seen[n], num_ovf[n]));
       end
