@@ -1311,34 +1311,34 @@ Size and timing
 ---------------
 
 The table below is the large build as synthesized by ``make synth`` (Yosys
-and OpenROAD on ASAP7, 360 MHz, slow corner before placement) from the RTL
-at the start of the last round of protection changes. It does not yet
-include the voting of the intake hit fields, the merge's close rule, the
-per-register vote counts or the collector and voter changes that followed.
-The plan's column is the flop arrays that the architecture counts in its
-estimate of about 52,000 flops.
+and OpenROAD on ASAP7, 360 MHz, slow corner before placement). The RTL
+synthesized has the intake hit fields voted and the merge's close rule, but
+not yet the per-register vote counts, the collector's voted close, bank and
+crossing registers or the voter's repeated sweep. The plan's column is the
+flop arrays that the architecture counts in its estimate of about 52,000
+flops.
 
 =================  ==========  ========  ======  =========================================
 Unit               Cells       Flops     Macros  Flop arrays in the plan
 =================  ==========  ========  ======  =========================================
-``msf_collector``  285,280     31,769    0       candidate slots, 19,456
-``msf_config``     354,106     32,174    8       offsets and masks, 21,504 without check
+``msf_collector``  285,839     31,769    0       candidate slots, 19,456
+``msf_config``     354,020     32,174    8       offsets and masks, 21,504 without check
                                                  bits (29,440 with them)
-``msf_voter``      219,730     24,780    128     none
+``msf_voter``      223,747     24,780    128     none
 ``msf_hitbuf``     75,223      13,660    0       hit buffer, 13,312
-``msf_fitter``     76,325      4,454     0       none
-``msf_intake``     37,035      5,464     0       none (4 ports)
-``msf_framer``     12,268      1,893     0       none
-``msf_counters``   7,642       1,542     0       none
-other units        8,067       1,314     0       none
-total              1,075,676   117,050   136     54,272
+``msf_fitter``     76,602      4,454     0       none
+``msf_intake``     37,696      5,196     0       none (4 ports)
+``msf_framer``     12,300      1,893     0       none
+``msf_counters``   7,676       1,542     0       none
+other units        8,126       1,314     0       none
+total              1,081,229   116,782   136     54,272
 =================  ==========  ========  ======  =========================================
 
 The voter is the one unit far above its share. Each of its 64 lanes holds
 its 128-bit accumulator word twice (the write register and the hold register
 for forwarding at distance two), 16,384 flops in all, which the plan did not
 count. The collector holds the snapshot keys and the rank engine beside its
-slots. Voting adds 7,698 flops in 212 voted registers, and the SECDED check
+slots. Voting adds 8,106 flops in 224 voted registers, and the SECDED check
 bits of the offsets and masks add 7,936. The crossing and close pipelines
 of the voter sit once in the unit and are shared by the lanes. Each lane
 still carries its own copy of the operation's kind, bank, tag, layer,
@@ -1346,10 +1346,11 @@ centroid and sweep address through its stages, about 48 bits a lane and
 3,072 flops in all, because the stage parity of each lane covers its own
 copy and a failed check drops the operation in that lane only.
 
-The worst setup slack is +625 ps over 127,576 endpoints, with none failing.
-The worst path is a byte write to an offset, which decodes the addressed
-codeword, merges the byte and encodes it again in one cycle (45 logic
-levels). Next come the paths from the command decoder's resync action, which
-fans out to every unit, at +667 ps. Placement, clock tree and routing have
+The worst setup slack is +552 ps over 127,308 endpoints, with none failing.
+The worst paths run from ``init_busy`` of the timer to the voter's visit
+address (12 logic levels). Next comes a byte write to a table word, which
+decodes the addressed codeword, merges the byte and encodes it again in one
+cycle (45 logic levels, +629 ps), and then the paths from the command
+decoder's resync action, which fans out to every unit. Placement, clock tree and routing have
 not been run (``make pnr`` does not exist yet), so wire delay and the
 buffering of these fan-outs are not in the figures.

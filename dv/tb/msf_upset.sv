@@ -206,6 +206,8 @@ module msf_queue_upset_hook #(
             ^msf_port_queue.mem[slot][FIELD_LSB+9:FIELD_LSB]) begin
           msf_upset_pkg::flipped_word = 256'(msf_port_queue.mem[slot]);
           msf_port_queue.mem[slot][FIELD_LSB+10] = ~msf_port_queue.mem[slot][FIELD_LSB+10];
+          port = msf_upset_pkg::find_port(port_path);
+          msf_upset_pkg::flipped_pop = msf_upset_pkg::port_pops[port] + offset;
           msf_upset_pkg::flipped_slot = slot;
           msf_upset_pkg::flipped_level = level;
           msf_upset_pkg::flipped_port = port_path;
@@ -1345,6 +1347,7 @@ module msf_upset #(
     cycle = int'(cycle_count) - 1;
     original = 64'(msf_upset_pkg::flipped_word);
     entry_cycle.push_back(cycle);
+    entry_pop.push_back(msf_upset_pkg::flipped_pop);
     entry_port.push_back(msf_upset_pkg::port_path[monitor]);
     entry_flip.push_back(flip);
     entry_value.push_back(original ^ flip);

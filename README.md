@@ -117,7 +117,7 @@ Figures come from the make targets named in each row, on the builds named.
 | Fit accuracy | within 1 LSB of NumPy | worst 0.525 LSB slope, 0.500 LSB intercept over 88,072 segments of both builds | `make efficiency`, `make loss` |
 | Frames against the reference model | bit for bit | every frame of every top-level run in `make test` matches | `make test` |
 | Formal proofs | the four invariants at 4 slopes by 8 intercepts | voted register corrects one upset copy in a cycle, unbounded (widths 1, 8, 13); one whole frame per crossing slot with its crossing's segment count, bounded to 28 cycles (small build); every Hough cell read equals the accepted votes of its crossing, bounded to 16 cycles from reset for each of 4 lanes (8 bins) and to 5 cycles from a free state for lane 0; no proof of the epoch invariant; 98 s with `JOBS=2` | `make formal` |
-| Synthesis, large build (voted, SECDED-protected RTL, before the last protection changes) | 360 MHz on ASAP7 | 1,075,676 cells, 117,050 flops, 136 macros, worst setup slack +625 ps at the slow corner before placement, 0 of 127,576 endpoints failing, three flops for each of 2,566 voted bits | `make synth` |
+| Synthesis, large build (RTL with the intake hit fields voted and the merge's close rule, before the per-register vote counts and the collector and voter changes) | 360 MHz on ASAP7 | 1,081,229 cells, 116,782 flops, 136 macros, worst setup slack +552 ps at the slow corner before placement, 0 of 127,308 endpoints failing, three flops for each of 2,702 voted bits in 224 voted registers | `make synth` |
 The loss and efficiency measures are defined in `doc/verification.rst`.
 Because `make loss` stops at the failed simulation of the small build, the
 reference model's figures for that run (late hits, frames and fit) were
@@ -145,15 +145,13 @@ reports them without failing. Nothing here fails CI.
   the same bound.
   Each mean draws its own traffic, so the limit was found for that seed
   only.
-- Synthesis (`make synth`, 1 hour 47 minutes of Yosys) last finished on
-  the RTL before the intake hit fields were voted, the merge took its new
-  close rule, every unit counted its corrected registers, the collector
-  voted its close, bank, crossing and overflow registers and the voter began
-  to repeat a dropped sweep. Those changes are not timed. The new intake
-  match runs from the hit port pins through a 15-bit compare to a voted
-  register. Placement and routing (`make pnr`) have not been run, so wire
-  delay and the buffering of the resync action's fan-out to every unit are
-  not in the figures.
+- Synthesis (`make synth`, 1 hour 21 minutes of Yosys) last finished on
+  the RTL before every unit counted its corrected registers, the collector
+  voted its close, bank, crossing and overflow registers, the voter began to
+  repeat a dropped sweep and `ECC_UNCORRECTABLE` counted every scrub read.
+  Those changes are not timed. Placement and routing (`make pnr`) have not
+  been run, so wire delay and the buffering of the large fan-outs of
+  `init_busy` and of the resync action to every unit are not in the figures.
 - Each voter lane carries its own copy of the operation's kind, bank, tag,
   layer, centroid and sweep address (about 3,072 flops in the large build),
   because each lane's stage parity covers its own copy. Sharing them was not
