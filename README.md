@@ -156,6 +156,13 @@ reports them without failing. Nothing here fails CI.
   layer, centroid and sweep address (about 3,072 flops in the large build),
   because each lane's stage parity covers its own copy. Sharing them was not
   tried.
+- The collector lanes' offer valid and slot valid bits are not voted. An
+  upset there adds or removes one candidate of the crossing that next uses
+  that slot bank.
+- The voter's repeat of a dropped sweep was tested for one upset. Two sweeps
+  dropped in consecutive cycles step the visit address back from an address
+  that has already stepped back, which should only repeat extra sweeps, but
+  no test does that.
 - The intake's capture, request and cluster stages do not vote the hit's
   valid bit, layer or strip, so an upset there can change, add or remove one
   hit.
