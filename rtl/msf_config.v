@@ -174,6 +174,7 @@ module msf_config #(
   localparam POST_W = 1 + ADDR_W + 8;
   localparam READ_W = RD_STATE_W + KIND_W + 4 + COEF_ADDR_W + CNT_W + 8 + 1;
   localparam REPORT_W = 2 + 2 * INC_W;
+  localparam SCRUB_TABLES = 3;
   localparam OWN_VOTED = 22;
   localparam TABLES_VOTED = 4;
   localparam COEF_VOTED = 3;
@@ -1033,10 +1034,24 @@ module msf_config #(
   );
 
   // Report apply decisions and scrub results to the counters
-  wire [INC_W-1:0] scrub_fixed_count = {{(INC_W - 1) {1'b0}}, mask_scrub_fixed} +
-      {{(INC_W - 1) {1'b0}}, offset_scrub_fixed} + {{(INC_W - 1) {1'b0}}, coef_scrub_fixed};
-  wire [INC_W-1:0] scrub_double_count = {{(INC_W - 1) {1'b0}}, mask_scrub_double} +
-      {{(INC_W - 1) {1'b0}}, offset_scrub_double} + {{(INC_W - 1) {1'b0}}, coef_scrub_double};
+  wire [INC_W-1:0] scrub_fixed_count;
+  wire [INC_W-1:0] scrub_double_count;
+
+  msf_count_ones #(
+      .IN_W (SCRUB_TABLES),
+      .OUT_W(INC_W)
+  ) u_scrub_fixed_count (
+      .bits ({mask_scrub_fixed, offset_scrub_fixed, coef_scrub_fixed}),
+      .count(scrub_fixed_count)
+  );
+
+  msf_count_ones #(
+      .IN_W (SCRUB_TABLES),
+      .OUT_W(INC_W)
+  ) u_scrub_double_count (
+      .bits ({mask_scrub_double, offset_scrub_double, coef_scrub_double}),
+      .count(scrub_double_count)
+  );
 
   msf_tmr_reg #(
       .WIDTH(REPORT_W)

@@ -303,7 +303,7 @@ module msf_voter_lane #(
     bank_cell_open = 1'b0;
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
       bank_cell = base_word[bank*CELL_W+:CELL_W];
-      bank_cell_good = ~^bank_cell;
+      bank_cell_good = !bank_bad[bank];
       bank_cell_open = (bank_cell[TAG_LSB+:TAG_W] == open_tag_first[bank*TAG_W+:TAG_W]) ||
           (bank_cell[TAG_LSB+:TAG_W] == open_tag_second[bank*TAG_W+:TAG_W]);
       case (modify_kind_reg)
@@ -401,9 +401,14 @@ module msf_voter_lane #(
   end
 
   // Report every failed check and every bad cell removed
-  assign pipe_errors = {{(CHECK_COUNT_W - 1) {1'b0}}, read_parity_fail} +
-      {{(CHECK_COUNT_W - 1) {1'b0}}, modify_parity_fail} +
-      {{(CHECK_COUNT_W - 1) {1'b0}}, write_parity_fail};
+  msf_count_ones #(
+      .IN_W (NUM_CHECKS),
+      .OUT_W(CHECK_COUNT_W)
+  ) u_check_count (
+      .bits (stage_drop),
+      .count(pipe_errors)
+  );
+
   assign cell_errors = write_enable ? write_cell_errors_reg : {CELL_COUNT_W{1'b0}};
   assign offset_error = read_offset_error_reg;
 
