@@ -48,7 +48,8 @@ Port                  Dir   Width                 Description
 ``s_hit_valid``       in    P                     Hit valid, one bit per port
 ``s_hit_ready``       out   P                     Hit ready, one bit per port
 ``s_hit_layer``       in    P                     Layer within the port
-``s_hit_strip``       in    P x STRIP_W           Strip number
+``s_hit_strip``       in    P x STRIP_W           First strip of the transfer
+``s_hit_pair``        in    P                     Strip ``s_hit_strip + 1`` is hit as well
 ``s_hit_bcid``        in    P x 12                Crossing ID the hit belongs to
 ``s_hit_bcr``         in    P x 3                 Crossing-reset count the hit belongs to
 ``m_link_data``       out   LINK_W                Uplink word, one per cycle
@@ -127,13 +128,28 @@ Frame of n on the link, word w at cycle 126 + w             126 to 134
 Hit ports
 ---------
 
-Each port transfers one strip hit per cycle with a valid/ready handshake. A
-hit is transferred in a cycle in which ``s_hit_valid[p]`` and
-``s_hit_ready[p]`` are both high. The front end must hold valid and the hit
-fields stable until the transfer. Ready is low in reset, during
-initialization and while the port's cluster queue is nearly full. It does not
-depend on valid, and it never drops for any other reason. The block never
-discards a hit that it has accepted for lack of space.
+Each port transfers one strip hit, or two hits on adjacent strips of one
+layer, per cycle with a valid/ready handshake. A transfer takes place in a
+cycle in which ``s_hit_valid[p]`` and ``s_hit_ready[p]`` are both high. It
+carries the layer within the port, the first strip s, the pair bit and the
+(BCID, BCR count) pair that both strips belong to. With the pair bit low the
+transfer is the single hit on strip s. With the pair bit high it is the two
+hits on strips s and s + 1, called a pair. The front end must hold valid and
+the fields stable until the transfer.
+
+Ready is low in reset, during initialization and while the port's cluster
+queue is nearly full. It does not depend on valid, and it never drops for any
+other reason. The block never discards a hit that it has accepted for lack of
+space, whether the transfers are single strips or pairs.
+
+A pair whose first strip is the last strip of its layer (s =
+``NUM_STRIPS - 1``) has no second strip. It is taken as the single hit on
+strip s, and ``PAIRS_AT_LAST_STRIP`` counts the transfer. The strip number
+never wraps into strip 0 of the layer.
+
+The front end sends a pair whenever two strips of one cluster are adjacent,
+and a single strip otherwise, but any mix of single strips and pairs that
+keeps the order rules of Clusters is allowed.
 
 Lateness
 ~~~~~~~~
@@ -152,11 +168,18 @@ reset carry no pair.
   after reset) is dropped and counted as out of window, whatever its lateness.
   It sets no flag.
 
+Both hits of a pair have the lateness of their transfer, so a pair is
+accepted or dropped as one. The counters count hits, so a dropped pair adds
+two to ``LATE_HITS`` or ``OUT_OF_WINDOW_HITS``, and a pair at the last strip
+adds one.
+
 Strip mask
 ~~~~~~~~~~
 
 An accepted hit is removed if its strip is set in the strip mask of its own
-crossing's configuration bank. Masked strips are not counted.
+crossing's configuration bank. Masked strips are not counted. Each hit of a
+pair is masked on its own: a pair with strip s masked continues as the single
+hit on s + 1, and a pair with strip s + 1 masked as the single hit on s.
 
 Clusters
 ~~~~~~~~
@@ -172,6 +195,12 @@ crossing c on strip s:
   of 0 acts as 1);
 * otherwise emits the open cluster, if any, and opens a new cluster with
   first and last strip s.
+
+The hits of a pair are taken in strip order, s before s + 1, each by the
+rule above. A pair therefore extends the open cluster by both strips, extends
+it by s and opens a new cluster at s + 1 when the width is reached, or emits
+the open cluster and opens one at s. With a maximum width of 1 a pair emits
+the open cluster, if any, emits the cluster of s and opens one at s + 1.
 
 When the window of crossing n closes (cycle 63), every open cluster of
 crossing n is emitted. Idle cycles and backpressure never close a cluster.
@@ -520,6 +549,8 @@ Address  Counter                      Counts
 0x813C   ``VOTES_COUNTERS``           the same for the counters
 0x813E   ``I2C_TIMEOUTS``             I2C transactions returned to idle by the
                                       timeout
+0x8140   ``PAIRS_AT_LAST_STRIP``      pairs transferred at the last strip of
+                                      their layer, taken as single hits
 =======  ===========================  ==========================================
 
 Each ``VOTES_`` counter counts every voted register of its unit that was
@@ -555,7 +586,7 @@ The parity counters count as follows.
 wrote back corrected. Datapath reads correct a single-bit error without
 counting it, and a register write or bank copy that rewrites a word replaces
 it without counting. ``ECC_UNCORRECTABLE`` counts the reads that found a word
-with a double-bit error: each scrub read, each port's mask read, each voter
+with a double-bit error: each scrub read, each port's mask read (one for both hits of a pair), each voter
 lane's offset read and each fitter candidate whose offsets or coefficient set
 had one. A datapath read that
 finds one also sets the TABLE flag of the crossing it reads for. The scrub
@@ -682,6 +713,9 @@ Requests                                        Outcome
 ==============================================  ============================================
 Two hits on one accumulator cell in             both votes count; the order is free
 consecutive cycles
+A pair and the close of its crossing            the pair belongs to the window if its
+                                                transfer does (Lateness); both hits are
+                                                emitted before the close marker
 A vote and the background sweep on one word     the vote's cell keeps its vote; the sweep
                                                 only clears cells of closed crossings
 An offer and the close of its crossing          cannot meet: every offer of crossing n is

@@ -131,6 +131,7 @@
 #define MSF_VOTES_I2C 0x813Au
 #define MSF_VOTES_COUNTERS 0x813Cu
 #define MSF_I2C_TIMEOUTS 0x813Eu
+#define MSF_PAIRS_AT_LAST_STRIP 0x8140u
 
 /* Fast-command codes and their extended Hamming (8,4) codewords */
 #define MSF_FCMD_BCR 0x1u
