@@ -321,6 +321,10 @@ module formal_framer #(
         watch_armed <= (seq - watch) <= 8'd10;
         watch_count <= 3'd0;
       end
+      if (xing_start && seq == watch) begin
+        watch_armed <= 1'b1;
+        watch_count <= 3'd0;
+      end
       if (s_fit_valid && s_fit_seq == watch) begin
         watch_count <= s_fit_count;
       end
@@ -336,6 +340,72 @@ module formal_framer #(
   always @(*) begin
     if (watch_built && !rst) begin
       assert (u_framer.frame_reg[113:112] == watch_count[1:0]);
+    end
+  end
+
+  // Helper invariants for the induction
+  // Each one is proved along with the checks above. They tie the frame and
+  // alignment state of the framer to the slots predicted here, and every
+  // stored fit result to a crossing still waiting for its frame.
+  wire [7:0] watch_age = seq - watch;
+  wire [1:0] watch_entry = watch[1:0];
+  wire [7:0] entry_age[0:3];
+  wire watch_found = u_framer.fit_valid[watch_entry] &&
+      u_framer.fit_seq[watch_entry*8+:8] == watch;
+  integer entry;
+
+  genvar index;
+  generate
+    for (index = 0; index < 4; index = index + 1) begin : g_entry_age
+      assign entry_age[index] = seq - u_framer.fit_seq[index*8+:8];
+    end
+  endgenerate
+
+  always @(*) begin
+    if (started && !rst) begin
+      assert (!slot_built || build_seen);
+      assert (!slot_known || build_seen);
+      if (build_seen) begin
+        assert (u_framer.frame_reg == built_frame);
+      end
+      if (slot_built && slot_header && phase != 4'd0 && phase != LAST_PHASE) begin
+        assert (slot_frame == u_framer.frame_reg);
+        assert (slot_crc == u_framer.crc_reg);
+      end
+      if (slot_built && phase != 4'd0 && phase != LAST_PHASE) begin
+        assert (slot_header == !u_framer.slot_align);
+      end
+      if (slot_known && phase != LAST_PHASE) begin
+        assert (slot_align == u_framer.slot_align);
+      end
+      if (align_known && init_busy) begin
+        assert (align_left == 4'd13);
+        assert (u_framer.align_count == 4'd14);
+        assert (u_framer.slot_align);
+      end
+      if (align_known && !init_busy) begin
+        if (phase == 4'd0) begin
+          assert (u_framer.align_count == align_left + 4'd1 ||
+                  (u_framer.align_count == 4'd0 && align_left == 4'd0));
+        end else begin
+          assert (u_framer.align_count == align_left);
+        end
+        if (phase == LAST_PHASE) begin
+          assert (u_framer.slot_align == (align_left != 4'd0));
+        end
+      end
+      for (entry = 0; entry < 4; entry = entry + 1) begin
+        if (u_framer.fit_valid[entry]) begin
+          assert (u_framer.fit_seq[entry*8+:2] == entry[1:0]);
+          assert (entry_age[entry] >= 8'd11 && entry_age[entry] <= 8'd13);
+          assert (!(entry_age[entry] == 8'd13 && phase == LAST_PHASE));
+        end
+      end
+      if (watch_armed && watch_age <= 8'd13 && !(watch_age == 8'd0 && phase == 4'd0) &&
+          !(watch_age == 8'd13 && phase == LAST_PHASE)) begin
+        assert (watch_found ? u_framer.fit_count_mem[watch_entry] == watch_count :
+                              watch_count == 3'd0);
+      end
     end
   end
 

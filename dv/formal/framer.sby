@@ -1,18 +1,16 @@
 # Framer sends exactly one frame per crossing at its scheduled cycle
 
 [options]
-mode bmc
-depth 28
+mode prove
+depth 4
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang --top formal_framer formal_framer.sv msf_timer.v msf_framer.v msf_crc16.v msf_tmr_reg.v msf_tmr_copy.v msf_count_ones.v
 prep -top formal_framer
 memory_map
-opt -fast
-techmap
 opt -fast
 setundef -anyseq
 
