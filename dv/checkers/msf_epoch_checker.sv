@@ -17,7 +17,23 @@ module msf_epoch_checker #(
     input                                  clu_bank,
     input                                  coef_rd_valid,
     input                                  coef_rd_bank,
-    input [                    LINK_W-1:0] m_link_data
+    input [                    LINK_W-1:0] m_link_data,
+    input                                  xing_start,
+    input                                  init_busy,
+    input                                  resync_load,
+    input                                  live_bank,
+    input [                           7:0] epoch,
+    input                                  epoch_first,
+    input                                  mask_write,
+    input                                  mask_write_bank,
+    input                                  offset_write,
+    input                                  offset_write_bank,
+    input                                  coef_write,
+    input                                  coef_write_bank,
+    input                                  register_write,
+    input                                  register_write_bank,
+    input                                  register_copy,
+    input                                  register_copy_bank
 );
 
   localparam SEQS = 256;
@@ -163,6 +179,121 @@ module msf_epoch_checker #(
     end
   end
 
+  // Live crossings in flight and their banks
+  // A crossing is live from its phase 0 until its frame has left, unless a
+  // resync or a reset discards it. In its phase 0 it uses the live bank.
+  bit   [      BANKS-1:0] live_of;
+  bit   [      BANKS-1:0] seen_of;
+  bit   [      BANKS-1:0] live_bank_of;
+  bit   [            3:0] live_epoch_of [BANKS];
+  bit   [      BANKS-1:0] live_first_of;
+  logic [            1:0] bank_in_use;
+  logic [            1:0] bank_written;
+  logic                 entries_kept;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      live_of <= '0;
+      seen_of <= '0;
+    end else begin
+      if (resync_load && !init_busy) live_of <= '0;
+      if (xing_start) begin
+        live_of[seq[3:0]] <= !init_busy;
+        seen_of[seq[3:0]] <= 1'b1;
+        live_bank_of[seq[3:0]] <= live_bank;
+        live_epoch_of[seq[3:0]] <= epoch[3:0];
+        live_first_of[seq[3:0]] <= epoch_first;
+      end
+    end
+  end
+
+  // Every entry holds what its crossing started with
+  always_comb begin
+    entries_kept = 1'b1;
+    for (int slot = 0; slot < BANKS; slot++) begin
+      if (seen_of[slot] && (xing_bank[slot] != live_bank_of[slot] ||
+                            xing_epoch[slot*4+:4] != live_epoch_of[slot] ||
+                            xing_epoch_first[slot] != live_first_of[slot])) begin
+        entries_kept = 1'b0;
+      end
+    end
+  end
+
+  a_entry_kept :
+  assert property (@(posedge clk) disable iff (rst) entries_kept)
+  else $error("epoch: a crossing entry differs from the bank and epoch of its start");
+
+  // A crossing keeps the epoch of the one before or opens the next, flagged
+  wire [3:0] slot_before = seq[3:0] - 4'd1;
+
+  a_epoch_step :
+  assert property (@(posedge clk) disable iff (rst)
+      xing_start && seen_of[slot_before] |->
+      epoch_first == (epoch[3:0] != live_epoch_of[slot_before]) &&
+      (epoch[3:0] == live_epoch_of[slot_before] || epoch[3:0] == live_epoch_of[slot_before] + 4'd1))
+  else $error("epoch: epoch %0d after %0d with start flag %0d", epoch[3:0],
+              live_epoch_of[slot_before], epoch_first);
+
+  // A frame header carries the epoch and flag of its crossing's start
+  wire [3:0] frame_slot = seq[3:0] - 4'(FRAME_DELAY);
+  wire [31:0] header_word = 32'(m_link_data);
+
+  a_header_epoch :
+  assert property (@(posedge clk) disable iff (rst)
+      phase == (Large ? 4'd0 : 4'd1) && (Large ? m_link_data[LINK_W-1] : header_seen) |->
+      (Large ? header_word[17:14] : header_word[15:12]) == live_epoch_of[frame_slot] &&
+      (Large ? header_word[3+`MSF_FLAG_EPOCH] : header_word[4+`MSF_FLAG_EPOCH]) ==
+          live_first_of[frame_slot])
+  else $error("epoch: header of crossing slot %0d does not carry its epoch", frame_slot);
+
+  always_comb begin
+    bit [3:0] age;
+    bank_in_use = 2'b00;
+    if (xing_start && !init_busy) bank_in_use[live_bank] = 1'b1;
+    for (int slot = 0; slot < BANKS; slot++) begin
+      age = seq[3:0] - 4'(slot);
+      if (live_of[slot] && age != 4'd15 && !(age == 4'd0 && xing_start)) begin
+        bank_in_use[live_bank_of[slot]] = 1'b1;
+      end
+    end
+  end
+
+  // Writes into each bank, scrub write-backs left out
+  always_comb begin
+    bank_written = 2'b00;
+    if (mask_write) bank_written[mask_write_bank] = 1'b1;
+    if (offset_write) bank_written[offset_write_bank] = 1'b1;
+    if (coef_write) bank_written[coef_write_bank] = 1'b1;
+    if (register_write) bank_written[register_write_bank] = 1'b1;
+    if (register_copy) bank_written[register_copy_bank] = 1'b1;
+  end
+
+  // No bank that a live crossing uses is written, copied into or rewritten
+  a_live_bank_written :
+  assert property (@(posedge clk) disable iff (rst) (bank_written & bank_in_use) == 2'b00)
+  else
+    $error(
+        "epoch: bank written %b while live crossings use %b (mask %b offset %b coef %b register %b copy %b)",
+        bank_written,
+        bank_in_use,
+        mask_write,
+        offset_write,
+        coef_write,
+        register_write,
+        register_copy
+    );
+
+  // The live bank follows the epoch number
+  a_bank_epoch :
+  assert property (@(posedge clk) disable iff (rst) live_bank == epoch[0])
+  else $error("epoch: live bank %0d in epoch %0d", live_bank, epoch);
+
+  // A frame is sent only for a live crossing
+  a_header_live :
+  assert property (@(posedge clk) disable iff (rst)
+      phase == 4'd0 && m_link_data[LINK_W-1] |-> live_of[4'(seq-4'(FRAME_DELAY))])
+  else $error("epoch: frame of crossing %0d sent, crossing not live", 8'(seq - 8'(FRAME_DELAY)));
+
   final begin
     $display("epoch: %0d epoch switches, %0d headers, %0d coefficient reads (%0d at a switch)",
              switches_seen, headers_checked, coef_reads_checked, coef_reads_ambiguous);
@@ -299,7 +430,25 @@ bind msf_top msf_epoch_checker #(
     .clu_bank(u_merge.m_clu_bank),
     .coef_rd_valid(u_fitter.coef_rd_valid),
     .coef_rd_bank(u_fitter.coef_rd_bank),
-    .m_link_data(m_link_data)
+    .m_link_data(m_link_data),
+    .xing_start(u_timer.xing_start),
+    .init_busy(u_timer.init_busy),
+    .resync_load(resync_load),
+    .live_bank(u_config.live_bank_reg),
+    .epoch(u_config.epoch_reg),
+    .epoch_first(u_config.epoch_first_reg),
+    .mask_write(u_config.u_tables.copy_start || u_config.u_tables.mask_wr_en),
+    .mask_write_bank(u_config.u_tables.copy_start ? !u_config.u_tables.copy_from :
+                     u_config.mask_word[$bits(u_config.mask_word)-1]),
+    .offset_write(u_config.u_tables.copy_start || u_config.u_tables.offset_wr_en),
+    .offset_write_bank(u_config.u_tables.copy_start ? !u_config.u_tables.copy_from :
+                       u_config.offset_item[$bits(u_config.offset_item)-1]),
+    .coef_write(u_config.u_coef.other_write),
+    .coef_write_bank(u_config.u_coef.ram_wr_addr[$bits(u_config.u_coef.ram_wr_addr)-1]),
+    .register_write(u_config.write_now && u_config.target >= 5'd3 && u_config.target <= 5'd9),
+    .register_write_bank(u_config.addr_bank),
+    .register_copy(u_config.copy_start_reg),
+    .register_copy_bank(u_config.freed_bank)
 );
 
 bind msf_intake_port msf_epoch_port_checker #(

@@ -13,6 +13,7 @@ dv/checkers/msf_intake_port_checker.sv
 dv/checkers/msf_merge_checker.sv
 dv/checkers/msf_voter_checker.sv
 dv/checkers/msf_voter_lane_checker.sv
+dv/checkers/msf_voter_cell_checker.sv
 dv/checkers/msf_hitbuf_checker.sv
 dv/checkers/msf_collector_lane_checker.sv
 dv/checkers/msf_collector_checker.sv
