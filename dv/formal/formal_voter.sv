@@ -7,7 +7,8 @@ module formal_voter #(
     parameter NUM_BINS = 8,
     parameter INIT_CYCLES = 8,
     parameter CHECK_LANE = 0,
-    parameter FREE_START = 0
+    parameter FREE_START = 0,
+    parameter FREE_CELL = 0
 ) (
     input                          clk,
     input                          rst,
@@ -273,8 +274,16 @@ module formal_voter #(
             u_voter.gen_lane[lane].u_lane.write_bank_reg == watch_seq[2:0];
 
         // Start a free state with an empty pipeline and no vote of the watched crossing
+        // With FREE_CELL the watched cell itself may already hold votes of
+        // its crossing, any mask and count, and the reference starts from
+        // them. The crossing must then be open, and the other cells of the
+        // bank hold none of its votes.
         integer word;
         reg [CELL_W-1:0] start_cell;
+        wire [CELL_W-1:0] watch_cell =
+            u_voter.gen_lane[lane].u_lane.u_ram.mem[watch_bin][watch_seq[2:0]*CELL_W+:CELL_W];
+        wire watch_cell_live = !(^watch_cell) && watch_cell[CELL_W-2-:4] == watch_seq[6:3];
+        wire [6:0] watch_open_step = watch_seq - closed[6:0];
 
         always @(*) begin
           if (FREE_START && !started) begin
@@ -283,7 +292,16 @@ module formal_voter #(
             assume (!u_voter.gen_lane[lane].u_lane.write_valid_reg);
             for (word = 0; word < NUM_BINS; word = word + 1) begin
               start_cell = u_voter.gen_lane[lane].u_lane.u_ram.mem[word][watch_seq[2:0]*CELL_W+:CELL_W];
-              assume ((^start_cell) || start_cell[CELL_W-2-:4] != watch_seq[6:3]);
+              if (!FREE_CELL || word != watch_bin) begin
+                assume ((^start_cell) || start_cell[CELL_W-2-:4] != watch_seq[6:3]);
+              end
+            end
+            if (FREE_CELL) begin
+              assume (!watch_cell_live || (watch_open_step >= 7'd1 && watch_open_step <= 7'd8));
+              assume (ref_mask[lane*NUM_LAYERS+:NUM_LAYERS] ==
+                      (watch_cell_live ? watch_cell[NUM_LAYERS-1:0] : {NUM_LAYERS{1'b0}}));
+              assume (ref_count[lane*COUNT_W+:COUNT_W] ==
+                      (watch_cell_live ? watch_cell[NUM_LAYERS+:COUNT_W] : {COUNT_W{1'b0}}));
             end
           end
         end
@@ -319,8 +337,10 @@ module formal_voter #(
       assume (u_voter.u_closed_through.u_copy_a.value_reg ==
               u_voter.u_closed_through.u_copy_c.value_reg);
       assume (!stall_seen);
-      assume (ref_mask == {NUM_SLOPES * NUM_LAYERS{1'b0}});
-      assume (ref_count == {NUM_SLOPES * COUNT_W{1'b0}});
+      if (!FREE_CELL) begin
+        assume (ref_mask == {NUM_SLOPES * NUM_LAYERS{1'b0}});
+        assume (ref_count == {NUM_SLOPES * COUNT_W{1'b0}});
+      end
       assume (modify_hit == {NUM_SLOPES{1'b0}});
       assume (write_hit == {NUM_SLOPES{1'b0}});
     end
