@@ -137,7 +137,7 @@ coverage:
 MUTANT_UNITS := voter collector fitter intake merge hitbuf timer framer counters config fcmd i2c watchdog
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --timeout 2400 --units $(subst $(space),$(comma),$(strip $(MUTANT_UNITS)))
+	$(PYTHON) scripts/mutants.py run --build $(BUILD) --jobs $(JOBS) --timeout 2400 --units $(subst $(space),$(comma),$(strip $(MUTANT_UNITS)))
 
 # Rows at their lines, and the count of each status and class
 mutants-check:
@@ -147,7 +147,7 @@ mutants-check:
 MUTANT_PROOFS := M22 M40 M44
 
 mutants-prove:
-	@for id in $(MUTANT_PROOFS); do $(PYTHON) scripts/mutants.py prove $$id || exit 1; done
+	@for id in $(MUTANT_PROOFS); do $(PYTHON) scripts/mutants.py prove --build $(BUILD) $$id || exit 1; done
 
 clean:
 	rm -rf $(BUILD)

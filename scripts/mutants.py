@@ -12,7 +12,7 @@ import sys
 TABLE = "dv/mutants/table.tsv"
 HEADER = [
     "# Deliberate test bugs. Each row is a one-line fault applied to a copy of",
-    "# the RTL in build/mutants, never to the product. Columns: id, unit, file,",
+    "# the RTL under the build folder, never to the product. Columns: id, unit, file,",
     "# line, class, test, old text, new text, status (active, equivalent: proof",
     "# and reason, waived: reason).",
 ]
@@ -138,12 +138,12 @@ def build_target(test):
     return f"build/top_{words[1]}/Vtb_top"
 
 
-def run_one(row, enabled, timeout):
+def run_one(row, enabled, timeout, build):
     if row["unit"] not in enabled:
         return row["id"], "skipped", f"unit {row['unit']} not yet in CI"
     if row["status"].startswith(("waived", "equivalent")):
         return row["id"], row["status"].split(":")[0], row["status"].split(": ", 1)[-1]
-    work = os.path.join("build", "mutants", row["id"])
+    work = os.path.join(build, "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     for item in ("rtl", "dv", "syn", "scripts", "Makefile"):
@@ -192,7 +192,8 @@ def run_all(args):
     print(f"mutants: {len(rows)} rows, units in CI: {', '.join(sorted(enabled)) or 'none'}")
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        futures = {pool.submit(run_one, row, enabled, args.timeout): row for row in rows}
+        futures = {pool.submit(run_one, row, enabled, args.timeout, args.build): row
+                   for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             ident, status, detail = future.result()
@@ -210,7 +211,7 @@ def run_all(args):
 def prove(args):
     rows = {row["id"]: row for row in load_table()}
     row = rows[args.id]
-    work = os.path.join("build", "mutants", row["id"])
+    work = os.path.join(args.build, "mutants", row["id"])
     os.makedirs(work, exist_ok=True)
 
     # Apply the fault at its own line
@@ -230,13 +231,21 @@ def prove(args):
                                    count=1, flags=re.M)
         if renamed != 1:
             sys.exit(f"FAIL: {row['id']} has no module {module}")
-        command = f"sby -f {sby} -d build/sby/{row['id']}"
+        tool, script = "sby", sby
     else:
-        command = f"eqy -f dv/mutants/{row['id']}.eqy -d build/eqy/{row['id']} -f"
+        tool, script = "eqy", os.path.join("dv", "mutants", f"{row['id']}.eqy")
+
+    # Point the proof script at this build folder's copy of the mutated file
+    with open(script) as handle:
+        text = handle.read().replace("build/mutants/", os.path.join(args.build, "mutants", ""))
+    local = os.path.join(work, os.path.basename(script))
+    with open(local, "w") as handle:
+        handle.write(text)
+    command = f"{tool} -f {local} -d {os.path.join(args.build, tool, row['id'])}"
     with open(os.path.join(work, os.path.basename(row["file"])), "w") as handle:
         handle.write(mutated)
 
-    print(f"mutants: proving {row['id']} with {command.split()[2]}", flush=True)
+    print(f"mutants: proving {row['id']} with {tool}", flush=True)
     try:
         result = run(command, timeout=args.timeout)
     except subprocess.TimeoutExpired:
@@ -290,9 +299,11 @@ def main():
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--only", default="")
+    run_parser.add_argument("--build", default="build")
     prove_parser = sub.add_parser("prove")
     prove_parser.add_argument("id")
     prove_parser.add_argument("--timeout", type=int, default=900)
+    prove_parser.add_argument("--build", default="build")
     sub.add_parser("check")
     args = parser.parse_args()
     if args.command == "check":

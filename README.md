@@ -182,9 +182,6 @@ reports them without failing. Nothing here fails CI.
   only with `msf_timer` driving `init_busy`, as in `msf_top`. At the
   watchdog's own ports, with `init_busy` low after reset, the lag's reset
   value is read. Neither miter injects upsets. M10 is the one waiver left.
-- `scripts/mutants.py` keeps its copies and proofs under `build/` whatever
-  `BUILD` is set to, so two planted-fault runs in one checkout with
-  different `BUILD` folders share those copies.
 - The I2C target has no upset-injection test of its own.
 - `regs` samples each table instead of reading it whole, because one byte at
   1 MHz costs 3,240 cycles, about a second of simulation in the large build.
