@@ -414,7 +414,7 @@ A planted fault is a one-line change of the RTL that a test must catch. The
 rows are kept in ``dv/mutants/table.tsv`` with the file, line, class (control
 or data), catching test, old text, new text and status of each. ``make
 mutants`` applies every active row to its own copy of the RTL under
-``build/mutants``, builds the catching test at ``SIM_OPT=-O0`` and fails when
+``mutants`` of the build folder (``BUILD``), builds the catching test at ``SIM_OPT=-O0`` and fails when
 the test still passes. A build error or a wall-clock time-out is never a kill.
 You can run chosen rows with ``scripts/mutants.py run --only``, naming their
 units with ``--units``. ``make mutants-check`` checks that the old text of
