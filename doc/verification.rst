@@ -405,7 +405,11 @@ voter and the coefficient reads of the fitter use the bank of their own
 crossing. The frame header of each crossing must carry its epoch and an EPOCH
 flag exactly when its epoch differs from the previous crossing's. Fits of
 consecutive crossings overlap by ten cycles, so a coefficient read in the
-overlap passes with the bank of either crossing.
+overlap passes with the bank of either crossing. The concurrent assertions of
+the epoch proof run in the same checker (see Formal): no table, coefficient or
+banked register write enable targets a bank that a live crossing uses, the
+live bank is bit 0 of the epoch number, and a frame is sent only for a live
+crossing, with the epoch and flag of its start.
 
 Planted faults
 --------------
@@ -528,7 +532,7 @@ in ``msf_voter_checker``, and a stalled hit port 248 times in
 Formal
 ------
 
-``make formal`` proves three of the block's invariants with SymbiYosys at
+``make formal`` proves four of the block's invariants with SymbiYosys at
 small sizes. Each proof is a wrapper in ``dv/formal`` that instantiates RTL
 units unchanged, drives their inputs freely inside the contract of the unit
 that feeds them, and checks immediate assertions. Yosys reads the sources with
@@ -537,23 +541,32 @@ its built-in slang front end. ``scripts/formal.py`` runs every task of every
 the run time of each. A proof that fails, errors or stays undecided fails
 the target, and ``.ci/run`` runs it.
 
-==============  ================================  ==========================  ===========
-Proof           Units and parameters              Result                      Time
-==============  ================================  ==========================  ===========
-``tmr``         ``msf_tmr_reg``, widths 1, 8      unbounded, 2-induction      1 to 2 s
-                and 13
-``framer``      ``msf_timer`` and ``msf_framer``  bounded, 28 cycles          55 s
-                of the small build
-``voter``       ``msf_voter`` with 4 slopes,      bounded, 16 cycles from     21 to 27 s,
-                8 bins, 2 layers, 32 strips       reset, one task per lane,
-                                                  and 5 cycles from a free
-                                                  state after initialization
-                                                  (lane 0)                    24 s
-==============  ================================  ==========================  ===========
+==========  ==========================  =====================  ===========  =============================
+Proof       Units and parameters        Result                 Time         Left out
+==========  ==========================  =====================  ===========  =============================
+``tmr``     ``msf_tmr_reg``, widths     unbounded,             2 s          two upset copies
+            1, 8 and 13                 2-induction
+``framer``  ``msf_timer`` and           unbounded,             21 s         the CRC value, fit results
+            ``msf_framer`` of the       4-induction                         outside the fitter budget
+            small build
+``epoch``   ``msf_timer``,              unbounded,             86 s         datapath table reads, scrub
+            ``msf_fcmd``,               4-induction                         write-backs, the I2C target,
+            ``msf_config`` (4 layers,                                       upsets
+            64 strips, 2 ports,
+            4 slopes) and
+            ``msf_framer``
+``voter``   ``msf_voter`` with 4        bounded, 16 cycles     45 to 59 s,  resync, offset decoding, the
+            slopes, 8 bins, 2 layers,   from reset (tasks      71 s and     tag lifetime, the sweep
+            32 strips                   ``lane0`` to           135 s        pacing
+                                        ``lane3``), 5 cycles
+                                        from a free state
+                                        (``start0``,
+                                        ``saturate0``)
+==========  ==========================  =====================  ===========  =============================
 
-Times are wall-clock seconds per task as printed by ``make formal`` with
-``JOBS=2`` on a shared machine. The whole target took 98 s, and 196 s in an
-earlier run beside a Verilator build.
+Times are wall-clock seconds per task as printed by ``make formal JOBS=2``
+on a shared machine. The whole target took 320 s at a load average of about
+40 on its 8 cores, and its tasks used 117 s of CPU time in all.
 
 Voting. From any state in which two of the three copies agree, and with any
 input, every copy holds the next value one cycle later: the reset value in
@@ -565,25 +578,79 @@ state, and 2-induction extends it to every later cycle.
 One frame per crossing. The timer and the framer start from a free state in
 which only the timer's phase is in range and its copies agree. The fast
 commands act only in phase 8, fit results arrive inside the fitter's
-budget, and the fit buffer starts empty, as after a reset or a resync. The proof checks, for every trace of 28 cycles:
+budget, and the fit buffer starts empty, as after a reset or a resync. In
+every state reached from such a start the proof checks that:
 
 * the phase counts 0 to 8, ``xing_start`` is high exactly in phase 0 and the
   sequence number steps once per crossing;
 * the frame register holds in phase 8 the frame assembled in phase 7;
-* every slot whose frame was built inside the trace carries nine alignment
+* every slot whose frame was built after the start carries nine alignment
   words, or the words 0 to 7 of that frame, with the header in phase 0, and
   in phase 8 the CRC of that frame;
-* the slots that follow a reset or a resync are alignment slots, as far as the
-  bound reaches;
+* the 78 slots after a reset and the 14 slots after a resync are alignment
+  slots;
 * the frame built for a crossing carries the segment count of the last fit
   result of that crossing, and zero when none arrived.
 
-The CRC in phase 8 is compared with a second copy of ``msf_crc16`` on the
-frame register, because a solver cannot show two CRC networks of different
-structure equal in reasonable time. The CRC value itself is checked by the
-receiver model and by ``a_frame_crc`` in every top-level test. The full
-alignment sequence after reset (78 slots) and the first live slot after a
-resync lie beyond the bound.
+The crossing whose segment count is followed is chosen by the solver and
+followed again each time it starts. Seventeen helper invariants are proved
+with these checks, so that 4-induction closes: the frame register equals the
+frame last built, the words of a data slot equal the frame register and the
+CRC register, the framer's alignment count and flag equal the slots predicted
+by the wrapper, and every stored fit result belongs to a crossing 11 to 13
+crossings old whose frame is still to be built. The CRC in phase 8 is
+compared with a second copy of ``msf_crc16`` on the frame register, because
+a solver cannot show two CRC networks of different structure equal in
+reasonable time. The CRC value itself is checked by the receiver model and
+by ``a_frame_crc`` in every top-level test.
+
+Configuration epochs. The timer, the fast-command decoder, the configuration
+unit and the framer are connected as in ``msf_top``. Reset is asserted in the
+first cycle and is free afterwards. Any codeword can arrive at the decoder in
+any cycle, so applies, applies refused during a drain or a copy, resyncs and
+crossing resets arrive as the decoder passes them on. A watchdog resync can
+act in any phase 8. The register port of the configuration unit takes a free
+read or write request in every cycle, which includes every sequence the I2C
+target can send, and the datapath's table reads and the framer's event and
+fit inputs are free. A crossing n is live from its phase 0 until its frame
+has left at the end of crossing n + 14, unless a reset or a resync discarded
+it.
+The proof checks in every reachable state that:
+
+* every crossing is recorded at its phase 0 with the live bank, the epoch
+  number and the epoch-start flag, and its crossing table entry keeps them
+  until the entry is reused 16 crossings later;
+* the live bank is bit 0 of the epoch number, so the bank of every crossing is
+  the bank of its epoch;
+* a crossing either keeps the epoch of the crossing before, without the EPOCH
+  flag, or opens the next epoch with it;
+* no write reaches a bank that a live crossing uses: strip mask and offset
+  writes, coefficient commits, the bank copy of every table and register, and
+  the coefficient initialization. The banked registers of such a bank are
+  also checked unchanged by value;
+* every frame header sent belongs to a live crossing and carries the epoch
+  number and EPOCH flag recorded at its start.
+
+The bank copy writes the freed bank, so the fourth check means that no
+crossing of the old epoch reads a bank while it is copied into, and that the
+copy starts only after the frame of the last old-bank crossing has left, or
+after a resync has discarded it. The check allows a shadow write committed
+in phase 8 of crossing S - 1, which belongs to the new epoch (Epoch switch in
+the interface specification), because crossing S starts with the new bank
+one cycle later. Twenty-one helper invariants are proved with these checks.
+The main one states that a live crossing recorded in the other bank than the
+live one exists only during a drain, and only while ``9 age + phase +
+drain_left`` is at least 134, where age counts the crossings since its start,
+so it leaves before the drain ends. Others tie the decoder's actions and the epoch-start flag to their
+phases, keep a posted write on a shadow address, and tie the framer's
+alignment count and its frame register to the crossing records.
+
+The proof leaves out the datapath units that read the tables. That each of
+them reads the bank of its crossing's entry is checked in simulation by the
+epoch checker: the strip mask read of every accepted hit, the bank of every
+cluster entering the voter and every coefficient read of the fitter. The
+scrub write-backs are left out because they rewrite a word with its own
+corrected value, and no upsets are injected.
 
 Hough cell. The voter runs through a reset and an initialization of 8 cycles
 (instead of 64 crossings, which clears the same 8 words), then takes
@@ -601,26 +668,36 @@ proof.
 
 The bound of 16 cycles leaves 5 cluster cycles after initialization whose
 reads fall inside it, enough for votes on one cell at distances one to three
-and votes of two crossings on one word, but not for a count to saturate or
-for a sweep before a vote, because the sweep credit starts at zero after
-initialization. A fifth task (``start0``) therefore starts lane 0 after
-initialization from a free state: every RAM word, the sweep credit and
-address and the voted registers are free, the lane pipeline is empty and no
-cell holds a live vote of the watched crossing. Its bound of 5 cycles covers
-a sweep followed by votes on its word at distances one and two. The solver
-time grows about threefold per cycle past these depths. The proof fixes the
-offsets (-48 to 80 eighth-strips by item) and the first live crossing (64),
-runs without resync, and leaves the intercept arithmetic, the offset decoding
-and saturation to simulation.
+and votes of two crossings on one word. The sweep credit starts at zero after
+initialization, so ``start0`` starts lane 0 after initialization from a free
+state: every RAM word, the sweep credit and address and the voted registers
+are free, the lane pipeline is empty and no cell holds a live vote of the
+watched crossing. Its bound of 5 cycles covers a sweep followed by votes on
+its word at distances one and two. ``saturate0`` starts in the same way, but
+lets the watched cell hold any mask and count of its crossing, which must
+then be open, and starts the reference from that cell, so votes at counts 6
+and 7 and the saturation are inside its bound. The solver time grows about
+threefold per cycle past these depths. The proof fixes the offsets (-48 to
+80 eighth-strips by item) and the first live crossing (64), runs without
+resync, and leaves the intercept arithmetic and the offset decoding to
+simulation.
 
-The no-mixing invariant for configuration epochs has no formal proof. It is
-checked by the epoch checker in every top-level test.
+The cell proof is not unbounded and does not reach a tag lifetime. A cell's
+tag comes back after 128 crossings (1,152 cycles), and neither the tag width
+nor the sweep period is a parameter of the RTL, so a bound that covers it
+cannot be reached. An unbounded proof would need an environment that paces
+the close stream by the crossing schedule, because the sweep judges staleness
+against the closes, and an invariant that every word is swept within the tag
+lifetime. Under the merge contract alone closes can arrive every cycle, and a
+crossing 128 crossings later could then vote before its cell was swept.
 
 The properties also run as concurrent assertions in Verilator, listed
-below. Three have no concurrent form: the framer's checks that the frame
+below. These have no concurrent form: the framer's check that the frame
 register holds the frame assembled in phase 7 and that the slots after a
-resync are alignment slots, and the cell proof's check of the written cell,
-which follows from the read and the vote.
+resync are alignment slots, the cell proof's check of the written cell, which
+follows from the read and the vote, the epoch proof's check of the banked
+registers by value, because the testbench deposits configuration bytes
+directly, and the helper invariants of the induction.
 
 ==============  ====================================  ==================================
 Proof           Checker and assertions                Run in
@@ -634,27 +711,59 @@ Proof           Checker and assertions                Run in
                 ``a_init_align``, ``a_align_slot``,
                 ``a_frame_crc``, ``a_frame_fit``,
                 ``a_missing_empty``
-``voter``       ``msf_voter_cell_checker``:           voter unit test, both builds
-                ``a_vote_reaches_cell``,
+``epoch``       ``msf_epoch_checker``:                every top-level test
+                ``a_entry_kept``, ``a_bank_epoch``,
+                ``a_epoch_step``,
+                ``a_live_bank_written``,
+                ``a_header_live``,
+                ``a_header_epoch``
+``voter``       ``msf_voter_cell_checker``:           voter unit test and every
+                ``a_vote_reaches_cell``,              top-level test, both builds
                 ``a_no_other_vote``, ``a_cell_read``
 ==============  ====================================  ==================================
 
-The cell checker computes each vote's bin from the lane's decoded offset
-with its own arithmetic and keeps every cell of its lane. It treats a cell
-not voted for 64 crossings as belonging to a new crossing. After a resync or
-a parity failure it stops checking the cells of the crossings in progress,
-because the votes dropped then are not in the cells, and checks later
-crossings from empty cells. It is listed only in the voter unit testbench's
-file list, so the top-level tests do not run it.
+``a_live_bank_written`` checks the write enables of the tables, the
+coefficient RAM port and the banked registers, so a testbench deposit is not
+a write. The cell checker computes each vote's bin from the lane's decoded
+offset with its own arithmetic and keeps every cell of its lane. It treats a
+cell not voted for 64 crossings as belonging to a new crossing. After a
+resync or a parity failure it stops checking the cells of the crossings in
+progress, because the votes dropped then are not in the cells, and checks
+later crossings from empty cells.
 
-The framer assertions above were run in every top-level test of ``make
-test`` in both builds, all passing. The known failing large-build
-``dr5_upsets`` was not run with them. The cell checker was run in the voter
-unit test of both builds, seeds 1 and 2.
+The cell checker and the new epoch assertions are listed in the top-level
+testbench's file list (``dv/tb/tb_files.f``), so every top-level test runs
+them, but no top-level run with them has finished yet: the builds for
+``top-large-random-1``, ``top-small-random-1``, ``top-small-resync-1``,
+``top-large-accumulator_upsets-1`` and ``top-small-upsets-1`` did not
+complete on the shared machine. The testbench with them was elaborated by
+slang only, so their cost in simulation time is not measured.
 
 Each proof and the cell checker were also run once against a planted fault
 in a copy of the RTL, and each failed as it should: the voted register
 writing back copy a instead of the vote (``tmr``), the framer taking the
 segment count from the wrong fit entry (``framer``), and the voter lane
 without forwarding from the held word (``voter`` and the cell checker in the
-small-build voter unit test).
+small-build voter unit test). The proofs changed or added since were run
+once against a planted fault in the same way:
+
+* ``saturate0``, with the count wrapping from 7 to 0 instead of saturating
+  (``new_count`` in ``msf_voter_lane.v``), failed at step 3 on the written
+  cell;
+* ``framer``, with the segment count taken from the wrong fit entry
+  (``fit_count_mem[build_fit ^ 2'd1]``), failed its induction on the
+  segment-count check, and a bounded run of the same wrapper found the
+  counterexample at step 27;
+* ``epoch``, with the bank select of register accesses inverted, so that
+  shadow writes reach the live bank (``addr_bank`` in ``msf_config.v``),
+  failed its induction on the banked registers of the bank in use;
+* ``epoch``, with the drain one crossing short (``DRAIN_CYCLES`` of 13
+  crossings), failed its induction on the helper invariant that ties the
+  old-bank crossings to the drain count.
+
+Every epoch event waits for the 64 crossings of initialization, which is
+beyond a bounded search of this design in reasonable time. The
+counterexamples of the epoch proof were therefore searched on copies with
+``MSF_INIT_XINGS`` set to 4, on which the unchanged RTL passes the proof. With
+the inverted bank select a shadow write reached bank 0 while live crossings
+used it, at step 38.

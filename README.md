@@ -42,7 +42,7 @@ The test command is `.ci/run`. It runs these targets:
 | `make lint` | Verilator `-Wall` and slang on both builds, and a C syntax check of `sw/msf_regs.h` |
 | `make test` | model self-test, unit tests, top-level tests of both builds |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of the voted register, the framer and the Hough cells at small sizes (below) |
+| `make formal` | SymbiYosys proofs of the voted register, the framer, the configuration epochs and the Hough cells at small sizes (below) |
 | `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (34 rows, 30 active, 3 proved equivalent, 1 waived) |
 | `make mutants-prove` | eqy and SymbiYosys proofs of the planted faults marked equivalent |
 
@@ -116,7 +116,7 @@ Figures come from the make targets named in each row, on the builds named.
 | Efficiency, small build | at least 98% | 99.36% (9,936 of 10,000 tracks) | `make efficiency` |
 | Fit accuracy | within 1 LSB of NumPy | worst 0.525 LSB slope, 0.500 LSB intercept over 88,072 segments of both builds | `make efficiency`, `make loss` |
 | Frames against the reference model | bit for bit | every frame of every top-level run in `make test` matches | `make test` |
-| Formal proofs | the four invariants at 4 slopes by 8 intercepts | voted register corrects one upset copy in a cycle, unbounded (widths 1, 8, 13); one whole frame per crossing slot with its crossing's segment count, bounded to 28 cycles (small build); every Hough cell read equals the accepted votes of its crossing, bounded to 16 cycles from reset for each of 4 lanes (8 bins) and to 5 cycles from a free state for lane 0; no proof of the epoch invariant; 98 s with `JOBS=2` | `make formal` |
+| Formal proofs | the four invariants at 4 slopes by 8 intercepts | voted register corrects one upset copy in a cycle, unbounded (widths 1, 8, 13); one whole frame per crossing slot with its crossing's segment count and the alignment slots after reset and resync, unbounded by 4-induction (small build); no bank that a live crossing uses is written or copied into, and every crossing and frame header keeps the bank and epoch of its start, with applies, refused applies, resyncs and resets arriving freely, unbounded by 4-induction (4 layers, 4 slopes); every Hough cell read equals the accepted votes of its crossing, bounded to 16 cycles from reset for each of 4 lanes (8 bins) and to 5 cycles from a free state for lane 0, including saturation; 320 s with `JOBS=2` on a loaded machine (117 s of CPU) | `make formal` |
 | Synthesis, large build (RTL with the intake hit fields voted and the merge's close rule, before the per-register vote counts and the collector and voter changes) | 360 MHz on ASAP7 | 1,081,229 cells, 116,782 flops, 136 macros, worst setup slack +552 ps at the slow corner before placement, 0 of 127,308 endpoints failing, three flops for each of 2,702 voted bits in 224 voted registers | `make synth` |
 The loss and efficiency measures are defined in `doc/verification.rst`.
 Because `make loss` stops at the failed simulation of the small build, the
@@ -238,13 +238,21 @@ reports them without failing. Nothing here fails CI.
   assignment is measured by the branches of its conditional operators alone.
 - `make coverage` is not run by `.ci/run`, because it takes over three hours,
   and `make pnr` has not been run.
-- The formal proofs of the framer (28 cycles) and of the Hough cells (16
-  cycles from reset, one lane a task, and 5 cycles from a free state) are
-  bounded. The cell proof runs without resync,
-  with fixed offsets, and its bound ends before a count can saturate. The
-  framer proof compares the CRC word with a second copy of the design's CRC
-  unit. The epoch invariant has no formal proof. The concurrent cell checker
-  (`msf_voter_cell_checker`) runs only in the voter unit test.
+- The formal proof of the Hough cells is bounded (16 cycles from reset, one
+  lane a task, and 5 cycles from a free state) and does not reach a cell's
+  tag lifetime of 128 crossings, because neither the tag width nor the sweep
+  period is a parameter of the RTL, and an unbounded proof would need a close
+  stream paced by the crossing schedule. It runs without resync and with
+  fixed offsets. The framer proof compares the CRC word with a second copy of
+  the design's CRC unit. The epoch proof leaves out the units that read the
+  tables, which the epoch checker covers in simulation, and the scrub
+  write-backs. The planted short drain was shown to fail the epoch proof's
+  induction only, not by a counterexample from reset.
+- The Hough cell checker (`msf_voter_cell_checker`) and the epoch checker's
+  concurrent assertions of the epoch proof are bound in every top-level test,
+  but no top-level run with them has finished: the builds did not complete on
+  the shared machine, and the testbench with them was elaborated by slang
+  only. `make test` has not been run with them.
 - The framer's word select reads past the nine frame words for phase values 9
   to 15, which the timer never produces. The formal runs replace the X that
   this gives with a free value.
