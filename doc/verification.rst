@@ -766,4 +766,5 @@ beyond a bounded search of this design in reasonable time. The
 counterexamples of the epoch proof were therefore searched on copies with
 ``MSF_INIT_XINGS`` set to 4, on which the unchanged RTL passes the proof. With
 the inverted bank select a shadow write reached bank 0 while live crossings
-used it, at step 38.
+used it, at step 38. With the short drain the drain count fell below the
+bound of the helper invariant in the first cycle of the drain, at step 55.
