@@ -711,15 +711,15 @@ Proof           Checker and assertions                Run in
                 ``a_init_align``, ``a_align_slot``,
                 ``a_frame_crc``, ``a_frame_fit``,
                 ``a_missing_empty``
-``epoch``       ``msf_epoch_checker``:                every top-level test
-                ``a_entry_kept``, ``a_bank_epoch``,
+``epoch``       ``msf_epoch_checker``:                bound in every top-level test,
+                ``a_entry_kept``, ``a_bank_epoch``,   not yet run (below)
                 ``a_epoch_step``,
                 ``a_live_bank_written``,
                 ``a_header_live``,
                 ``a_header_epoch``
-``voter``       ``msf_voter_cell_checker``:           voter unit test and every
-                ``a_vote_reaches_cell``,              top-level test, both builds
-                ``a_no_other_vote``, ``a_cell_read``
+``voter``       ``msf_voter_cell_checker``:           voter unit test, both builds.
+                ``a_vote_reaches_cell``,              Bound in every top-level test,
+                ``a_no_other_vote``, ``a_cell_read``  not yet run (below)
 ==============  ====================================  ==================================
 
 ``a_live_bank_written`` checks the write enables of the tables, the
