@@ -168,9 +168,20 @@ crossing. Note that ``apply_receive`` comes one cycle after the command's
 transfer, so one seen in phase 0 was received in phase 8 of the crossing
 before. It is armed at once, because its load follows in the same crossing.
 
-A byte write to a mask word or an offset decodes the stored word, merges the
+The strip mask of each layer and bank is held as two tables, one of the even
+strips and one of the odd strips. Word w of a layer holds strips 64w to 64w + 63,
+the even ones in the even-strip table and the odd ones in the odd-strip table,
+and strip 2i + t is bit i % 32 of word i / 32 of table t. Strips s and s + 1 of
+a pair therefore sit in different tables, and each port reads one word of each
+table per cycle. The even-strip word of a pair is at half-strip (s + 1) / 2 and
+the odd-strip word at s / 2. A register byte of 8 strips lands as 4 bits in an
+even-strip word and 4 bits in the odd-strip word of the same index, so a mask
+byte write or read touches both tables, and a register read interleaves the two
+nibbles.
+
+A byte write to a mask word or an offset decodes the stored words, merges the
 byte and writes the encoded result in the same cycle. A register read decodes
-the word it reads.
+the words it reads.
 
 =========================  ===  =====================  ==============================================
 Signal                     Dir  W                      Meaning
@@ -197,10 +208,14 @@ Signal                     Dir  W                      Meaning
 ``xing_epoch_first``       out  16                     crossing j is the first of its epoch
 ``mask_rd_bank``           in   P                      per port
 ``mask_rd_layer``          in   P x LAYER_W            per port
-``mask_rd_strip``          in   P x STRIP_W            per port
-``mask_rd_bit``            out  P                      corrected mask bit, registered, next cycle
-``mask_rd_err``            out  P                      the word read had a double error, with
-                                                       ``mask_rd_bit``
+``mask_rd_strip``          in   P x STRIP_W            first strip s, per port
+``mask_rd_pair``           in   P                      strip s + 1 is read as well, per port (low
+                                                       at the last strip of a layer)
+``mask_rd_bit``            out  2P                     corrected mask of s at bit 2p and of s + 1
+                                                       at bit 2p + 1 (0 for a single strip),
+                                                       registered, next cycle
+``mask_rd_err``            out  P                      a word the read needed had a double error,
+                                                       with ``mask_rd_bit``
 ``offsets``                out  2 x L x NS x (OW+6)    offset codewords, both banks
 ``z_pos``                  out  2 x L x 8              both banks
 ``threshold``              out  2 x 4
@@ -230,8 +245,10 @@ Signal                     Dir  W                      Meaning
 Backdoor names. Tests that load tables without the register bus deposit into
 these arrays after initialization has ended, always as valid codewords:
 
-* ``u_tables.mask_mem``: 39-bit codewords of 32-bit words, word
-  ``(b*NUM_LAYERS + l)*(NUM_STRIPS/32) + s/32``, bit ``s%32``;
+* ``u_tables.mask_even_mem`` and ``u_tables.mask_odd_mem``: 39-bit codewords
+  of 32-bit words. Strip s is in the even-strip table when s is even and in the
+  odd-strip table otherwise, at word ``(b*NUM_LAYERS + l)*(NUM_STRIPS/64) +
+  s/64``, bit ``(s/2)%32``;
 * ``u_tables.offset_mem``: ``OFFSET_W`` + 6-bit codewords, word
   ``(b*NUM_LAYERS + l)*NUM_SLOPES + s``;
 * ``u_coef.u_coef_ram.mem``: 128-bit codewords of ``{CC, CB, CA}``, word
@@ -1211,7 +1228,7 @@ bits whose position has bit i set, and the parity bit makes the whole codeword
 even. Backdoor deposits into the table arrays must write valid codewords.
 
 Every datapath read decodes the codeword it reads. Mask words are decoded in
-``msf_config`` before the bit is selected, and coefficient sets before
+``msf_config_tables`` before the bits are selected, and coefficient sets before
 ``coef_rd_data``. The ``offsets`` bus carries codewords, and each voter lane
 and the fitter decode an offset after selecting it. A double error sets
 ``table_err_valid`` with the crossing of the read. The framer takes the
@@ -1230,7 +1247,8 @@ read is always of the next word. A write to the table between the read and the w
 drops the write-back, and the scrub reads that word again. Only a word with a
 single error is written back and counted in ``ECC_CORRECTED``. A word with a
 double error is left as it is and counted in ``ECC_UNCORRECTABLE`` on every
-pass. The pass times below assume no register writes. The copy pauses the
+pass. One mask scrub pointer walks both strip tables, the even-strip and the
+odd-strip word of each index in turn. The pass times below assume no register writes. The copy pauses the
 coefficient scrub for up to 520 cycles.
 
 =================  ==============  =====================  =====================
@@ -1247,7 +1265,8 @@ The ECC-protected arrays are the following.
 =======================================  ========================  =======================
 Array (backdoor path under ``msf_top``)  Codeword                  Words (large, small)
 =======================================  ========================  =======================
-``u_config.u_tables.mask_mem``           39 bits (32 + 7)          256, 64
+``u_config.u_tables.mask_even_mem``      39 bits (32 + 7)          128, 32
+``u_config.u_tables.mask_odd_mem``       39 bits (32 + 7)          128, 32
 ``u_config.u_tables.offset_mem``         ``OFFSET_W`` + 6 bits     1,024, 256
 ``u_config.u_coef.u_coef_ram.mem``       128 bits (120 + 8)        512, 32
 =======================================  ========================  =======================
@@ -1288,8 +1307,8 @@ Instance (under ``msf_top``)                  Width     Fields
                                                         ``xing_epoch_first``
 ``u_config.u_report``                         8         apply accepted, apply refused,
                                                         ``ecc_corrected``, ``ecc_uncorrectable``
-``u_config.u_tables.u_mask_scrub_ptr``        8 (6)     mask scrub pointer
-``u_config.u_tables.u_mask_scrub_stage``      9 (7)     mask scrub valid, word
+``u_config.u_tables.u_mask_scrub_ptr``        8 (6)     mask scrub word, odd-strip table
+``u_config.u_tables.u_mask_scrub_stage``      9 (7)     mask scrub valid, word, odd-strip table
 ``u_config.u_tables.u_offset_scrub_ptr``      10 (8)    offset scrub pointer
 ``u_config.u_tables.u_offset_scrub_stage``    11 (9)    offset scrub valid, word
 ``u_config.u_coef.u_init``                    10 (6)    initialization done, address

@@ -593,7 +593,9 @@ finds one also sets the TABLE flag of the crossing it reads for. The scrub
 leaves such a word as it is. A register read of a table word returns the
 corrected value and counts nothing. A byte write to a strip mask word or an
 offset that holds a double error makes the word valid again, with its other
-bytes as they were decoded, so you must rewrite every byte of such a word.
+bytes as they were decoded, so you must rewrite every byte of such a word. A
+strip mask word holds the even or the odd strips of 64 strips of one layer,
+which are register bytes 8w to 8w + 7 of the layer.
 
 Fast commands
 -------------

@@ -40,7 +40,8 @@ module msf_config #(
     input  [                            NUM_PORTS-1:0] mask_rd_bank,
     input  [                    NUM_PORTS*LAYER_W-1:0] mask_rd_layer,
     input  [                    NUM_PORTS*STRIP_W-1:0] mask_rd_strip,
-    output [                            NUM_PORTS-1:0] mask_rd_bit,
+    input  [                            NUM_PORTS-1:0] mask_rd_pair,
+    output [                          2*NUM_PORTS-1:0] mask_rd_bit,
     output [                            NUM_PORTS-1:0] mask_rd_err,
     output [2*NUM_LAYERS*NUM_SLOPES*OFFSET_CODE_W-1:0] offsets,
     output [                2*NUM_LAYERS*`MSF_Z_W-1:0] z_pos,
@@ -330,8 +331,8 @@ module msf_config #(
   wire [BANK_LAYER_W-1:0] mask_bank_layer = {addr_bank, mask_layer_field[LAYER_W-1:0]};
   wire [BANK_LAYER_W-1:0] offset_bank_layer = {addr_bank, offset_layer_field[LAYER_W-1:0]};
   wire [BANK_LAYER_W-1:0] z_bank_layer = {addr_bank, z_layer_field[LAYER_W-1:0]};
-  wire [MASK_WORD_INDEX_W-1:0] mask_word = {mask_bank_layer, mask_byte_field[MASK_BYTE_W-1:2]};
-  wire [1:0] mask_lane = mask_byte_field[1:0];
+  wire [MASK_WORD_INDEX_W-2:0] mask_word = {mask_bank_layer, mask_byte_field[MASK_BYTE_W-1:3]};
+  wire [2:0] mask_lane = mask_byte_field[2:0];
   wire [OFFSET_INDEX_W-1:0] offset_item = {offset_bank_layer, offset_slope_field[SLOPE_W-1:0]};
   wire [COEF_ADDR_W-1:0] coef_addr = {addr_bank, coef_mask_field[NUM_LAYERS-1:0]};
   wire [4:0] counter_index = counter_field[4:0];
@@ -472,6 +473,7 @@ module msf_config #(
       .mask_rd_bank(mask_rd_bank),
       .mask_rd_layer(mask_rd_layer),
       .mask_rd_strip(mask_rd_strip),
+      .mask_rd_pair(mask_rd_pair),
       .mask_rd_bit(mask_rd_bit),
       .mask_rd_err(mask_rd_err),
       .offsets(offsets),

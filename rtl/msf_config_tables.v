@@ -20,8 +20,8 @@ module msf_config_tables #(
     input                                                  scrub_enable,
     input                                                  copy_start,
     input                                                  copy_from,
-    input      [                    MASK_WORD_INDEX_W-1:0] access_mask_word,
-    input      [                                      1:0] access_mask_lane,
+    input      [                    MASK_WORD_INDEX_W-2:0] access_mask_word,
+    input      [                                      2:0] access_mask_lane,
     input      [                       OFFSET_INDEX_W-1:0] access_offset_item,
     input                                                  access_offset_high,
     input      [                                      7:0] access_data,
@@ -32,7 +32,8 @@ module msf_config_tables #(
     input      [                            NUM_PORTS-1:0] mask_rd_bank,
     input      [                    NUM_PORTS*LAYER_W-1:0] mask_rd_layer,
     input      [                    NUM_PORTS*STRIP_W-1:0] mask_rd_strip,
-    output reg [                            NUM_PORTS-1:0] mask_rd_bit,
+    input      [                            NUM_PORTS-1:0] mask_rd_pair,
+    output reg [                          2*NUM_PORTS-1:0] mask_rd_bit,
     output reg [                            NUM_PORTS-1:0] mask_rd_err,
     output     [2*NUM_LAYERS*NUM_SLOPES*OFFSET_CODE_W-1:0] offsets,
     output                                                 mask_scrub_fixed,
@@ -47,7 +48,11 @@ module msf_config_tables #(
   localparam OFFSET_CHECK_W = `MSF_ECC_OFFSET_W;
   localparam MASK_CODE_W = WORD_W + MASK_CHECK_W;
   localparam MASK_WORDS = 2 * NUM_LAYERS * NUM_STRIPS / WORD_W;
-  localparam MASK_HALF = MASK_WORDS / 2;
+  localparam TABLE_WORDS = MASK_WORDS / 2;
+  localparam TABLE_HALF = TABLE_WORDS / 2;
+  localparam TABLE_INDEX_W = MASK_WORD_INDEX_W - 1;
+  localparam HALF_STRIP_W = STRIP_W - 1;
+  localparam BIT_W = $clog2(WORD_W);
   localparam OFFSET_ITEMS = 2 * NUM_LAYERS * NUM_SLOPES;
   localparam OFFSET_HALF = OFFSET_ITEMS / 2;
   localparam integer MASK_LAST_INDEX = MASK_WORDS - 1;
@@ -57,19 +62,24 @@ module msf_config_tables #(
   localparam MASK_SCRUB_W = 1 + MASK_WORD_INDEX_W;
   localparam OFFSET_SCRUB_W = 1 + OFFSET_INDEX_W;
 
-  // Codeword arrays
-  reg [MASK_CODE_W-1:0] mask_mem[0:MASK_WORDS-1];
+  // Codeword arrays. Strip 2i of a layer is bit i of the even-strip table and
+  // strip 2i + 1 bit i of the odd-strip table.
+  reg [MASK_CODE_W-1:0] mask_even_mem[0:TABLE_WORDS-1];
+  reg [MASK_CODE_W-1:0] mask_odd_mem[0:TABLE_WORDS-1];
   reg [OFFSET_CODE_W-1:0] offset_mem[0:OFFSET_ITEMS-1];
 
   integer index;
 
-  // Decode the word addressed by the register bus
-  wire [WORD_W-1:0] access_mask_data;
+  // Decode the words addressed by the register bus
+  wire [WORD_W-1:0] access_even_data;
+  wire [WORD_W-1:0] access_odd_data;
   wire [OFFSET_W-1:0] access_offset_data;
   /* verilator lint_off UNUSEDSIGNAL */
   // A register access returns the corrected data and counts nothing.
-  wire access_mask_single;
-  wire access_mask_double;
+  wire access_even_single;
+  wire access_even_double;
+  wire access_odd_single;
+  wire access_odd_double;
   wire access_offset_single;
   wire access_offset_double;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -77,11 +87,21 @@ module msf_config_tables #(
   msf_secded_dec #(
       .DATA_W (WORD_W),
       .CHECK_W(MASK_CHECK_W)
-  ) u_access_mask_dec (
-      .code(mask_mem[access_mask_word]),
-      .data(access_mask_data),
-      .single_err(access_mask_single),
-      .double_err(access_mask_double)
+  ) u_access_even_dec (
+      .code(mask_even_mem[access_mask_word]),
+      .data(access_even_data),
+      .single_err(access_even_single),
+      .double_err(access_even_double)
+  );
+
+  msf_secded_dec #(
+      .DATA_W (WORD_W),
+      .CHECK_W(MASK_CHECK_W)
+  ) u_access_odd_dec (
+      .code(mask_odd_mem[access_mask_word]),
+      .data(access_odd_data),
+      .single_err(access_odd_single),
+      .double_err(access_odd_double)
   );
 
   msf_secded_dec #(
@@ -94,28 +114,55 @@ module msf_config_tables #(
       .double_err(access_offset_double)
   );
 
-  assign access_mask_byte = access_mask_data[access_mask_lane*8+:8];
+  // Interleave the even and odd nibbles of the register byte
+  wire [3:0] access_even_nibble = access_even_data[access_mask_lane*4+:4];
+  wire [3:0] access_odd_nibble = access_odd_data[access_mask_lane*4+:4];
+  wire [3:0] write_even_nibble = {access_data[6], access_data[4], access_data[2], access_data[0]};
+  wire [3:0] write_odd_nibble = {access_data[7], access_data[5], access_data[3], access_data[1]};
+
+  assign access_mask_byte = {
+    access_odd_nibble[3],
+    access_even_nibble[3],
+    access_odd_nibble[2],
+    access_even_nibble[2],
+    access_odd_nibble[1],
+    access_even_nibble[1],
+    access_odd_nibble[0],
+    access_even_nibble[0]
+  };
   assign access_offset_value = access_offset_data;
 
   // Merge the written byte and encode
-  reg [WORD_W-1:0] mask_merged;
+  reg [WORD_W-1:0] even_merged;
+  reg [WORD_W-1:0] odd_merged;
   wire [OFFSET_W-1:0] offset_merged = access_offset_high ?
       {access_data[OFFSET_W-9:0], access_offset_data[7:0]} :
       {access_offset_data[OFFSET_W-1:8], access_data};
-  wire [MASK_CODE_W-1:0] mask_wr_code;
+  wire [MASK_CODE_W-1:0] even_wr_code;
+  wire [MASK_CODE_W-1:0] odd_wr_code;
   wire [OFFSET_CODE_W-1:0] offset_wr_code;
 
   always @(*) begin
-    mask_merged = access_mask_data;
-    mask_merged[access_mask_lane*8+:8] = access_data;
+    even_merged = access_even_data;
+    odd_merged = access_odd_data;
+    even_merged[access_mask_lane*4+:4] = write_even_nibble;
+    odd_merged[access_mask_lane*4+:4] = write_odd_nibble;
   end
 
   msf_secded_enc #(
       .DATA_W (WORD_W),
       .CHECK_W(MASK_CHECK_W)
-  ) u_mask_wr_enc (
-      .data(mask_merged),
-      .code(mask_wr_code)
+  ) u_even_wr_enc (
+      .data(even_merged),
+      .code(even_wr_code)
+  );
+
+  msf_secded_enc #(
+      .DATA_W (WORD_W),
+      .CHECK_W(MASK_CHECK_W)
+  ) u_odd_wr_enc (
+      .data(odd_merged),
+      .code(odd_wr_code)
   );
 
   msf_secded_enc #(
@@ -138,6 +185,8 @@ module msf_config_tables #(
 
   wire mask_scrub_valid = mask_scrub_stage[MASK_SCRUB_W-1];
   wire [MASK_WORD_INDEX_W-1:0] mask_scrub_index = mask_scrub_stage[MASK_WORD_INDEX_W-1:0];
+  wire [TABLE_INDEX_W-1:0] mask_scrub_word = mask_scrub_index[MASK_WORD_INDEX_W-1:1];
+  wire mask_scrub_odd = mask_scrub_index[0];
   wire offset_scrub_valid = offset_scrub_stage[OFFSET_SCRUB_W-1];
   wire [OFFSET_INDEX_W-1:0] offset_scrub_index = offset_scrub_stage[OFFSET_INDEX_W-1:0];
 
@@ -214,7 +263,8 @@ module msf_config_tables #(
       offset_scrub_code_reg <= {OFFSET_CODE_W{1'b0}};
     end else begin
       if (mask_scrub_read) begin
-        mask_scrub_code_reg <= mask_mem[mask_scrub_ptr];
+        mask_scrub_code_reg <= mask_scrub_ptr[0] ? mask_odd_mem[mask_scrub_ptr[MASK_WORD_INDEX_W-1:1]] :
+            mask_even_mem[mask_scrub_ptr[MASK_WORD_INDEX_W-1:1]];
       end
       if (offset_scrub_read) begin
         offset_scrub_code_reg <= offset_mem[offset_scrub_ptr];
@@ -276,24 +326,32 @@ module msf_config_tables #(
   assign offset_scrub_fixed = offset_scrub_done && offset_scrub_single;
   assign offset_scrub_double = offset_scrub_done && offset_scrub_double_err;
 
-  // Write the strip masks
+  // Write the strip masks. A register byte lands in both tables at once.
   always @(posedge clk) begin
     if (rst) begin
-      for (index = 0; index < MASK_WORDS; index = index + 1) begin
-        mask_mem[index] <= {MASK_CODE_W{1'b0}};
+      for (index = 0; index < TABLE_WORDS; index = index + 1) begin
+        mask_even_mem[index] <= {MASK_CODE_W{1'b0}};
+        mask_odd_mem[index]  <= {MASK_CODE_W{1'b0}};
       end
     end else if (copy_start) begin
-      for (index = 0; index < MASK_HALF; index = index + 1) begin
+      for (index = 0; index < TABLE_HALF; index = index + 1) begin
         if (copy_from) begin
-          mask_mem[index] <= mask_mem[index+MASK_HALF];
+          mask_even_mem[index] <= mask_even_mem[index+TABLE_HALF];
+          mask_odd_mem[index]  <= mask_odd_mem[index+TABLE_HALF];
         end else begin
-          mask_mem[index+MASK_HALF] <= mask_mem[index];
+          mask_even_mem[index+TABLE_HALF] <= mask_even_mem[index];
+          mask_odd_mem[index+TABLE_HALF]  <= mask_odd_mem[index];
         end
       end
     end else if (mask_wr_en) begin
-      mask_mem[access_mask_word] <= mask_wr_code;
+      mask_even_mem[access_mask_word] <= even_wr_code;
+      mask_odd_mem[access_mask_word]  <= odd_wr_code;
     end else if (mask_scrub_fixed) begin
-      mask_mem[mask_scrub_index] <= mask_scrub_code;
+      if (mask_scrub_odd) begin
+        mask_odd_mem[mask_scrub_word] <= mask_scrub_code;
+      end else begin
+        mask_even_mem[mask_scrub_word] <= mask_scrub_code;
+      end
     end
   end
 
@@ -318,37 +376,70 @@ module msf_config_tables #(
     end
   end
 
-  // Read one corrected mask bit per port
+  // Read the mask bits of strips s and s + 1 per port. Strip s + 1 sits in
+  // the other table, at half-strip (s + 1) / 2, so one word of each table
+  // covers both strips of a pair.
   genvar port;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_mask_port
       wire [LAYER_W-1:0] layer = mask_rd_layer[port*LAYER_W+:LAYER_W];
       wire [STRIP_W-1:0] strip = mask_rd_strip[port*STRIP_W+:STRIP_W];
-      wire [MASK_WORD_INDEX_W-1:0] word = {mask_rd_bank[port], layer, strip[STRIP_W-1:5]};
-      wire [WORD_W-1:0] word_data;
+      wire first_odd = strip[0];
+      wire pair = mask_rd_pair[port];
+      wire [HALF_STRIP_W-1:0] odd_half = strip[STRIP_W-1:1];
+      wire [HALF_STRIP_W-1:0] even_half = strip[STRIP_W-1:1] + {{(HALF_STRIP_W - 1) {1'b0}}, first_odd};
+      wire [TABLE_INDEX_W-1:0] even_word = {
+        mask_rd_bank[port], layer, even_half[HALF_STRIP_W-1:BIT_W]
+      };
+      wire [TABLE_INDEX_W-1:0] odd_word = {
+        mask_rd_bank[port], layer, odd_half[HALF_STRIP_W-1:BIT_W]
+      };
+      wire [WORD_W-1:0] even_data;
+      wire [WORD_W-1:0] odd_data;
       /* verilator lint_off UNUSEDSIGNAL */
       // Datapath reads correct single errors without reporting them.
-      wire word_single;
+      wire even_single;
+      wire odd_single;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire word_double;
+      wire even_double;
+      wire odd_double;
+      wire even_bit = even_data[even_half[BIT_W-1:0]];
+      wire odd_bit = odd_data[odd_half[BIT_W-1:0]];
 
       msf_secded_dec #(
           .DATA_W (WORD_W),
           .CHECK_W(MASK_CHECK_W)
-      ) u_mask_rd_dec (
-          .code(mask_mem[word]),
-          .data(word_data),
-          .single_err(word_single),
-          .double_err(word_double)
+      ) u_even_rd_dec (
+          .code(mask_even_mem[even_word]),
+          .data(even_data),
+          .single_err(even_single),
+          .double_err(even_double)
       );
 
+      msf_secded_dec #(
+          .DATA_W (WORD_W),
+          .CHECK_W(MASK_CHECK_W)
+      ) u_odd_rd_dec (
+          .code(mask_odd_mem[odd_word]),
+          .data(odd_data),
+          .single_err(odd_single),
+          .double_err(odd_double)
+      );
+
+      // Flag a double error only in a word the request needs
       always @(posedge clk) begin
         if (rst) begin
-          mask_rd_bit[port] <= 1'b0;
-          mask_rd_err[port] <= 1'b0;
+          mask_rd_bit[2*port]   <= 1'b0;
+          mask_rd_bit[2*port+1] <= 1'b0;
+          mask_rd_err[port]     <= 1'b0;
+        end else if (first_odd) begin
+          mask_rd_bit[2*port]   <= odd_bit;
+          mask_rd_bit[2*port+1] <= pair && even_bit;
+          mask_rd_err[port]     <= odd_double || (pair && even_double);
         end else begin
-          mask_rd_bit[port] <= word_data[strip[4:0]];
-          mask_rd_err[port] <= word_double;
+          mask_rd_bit[2*port]   <= even_bit;
+          mask_rd_bit[2*port+1] <= pair && odd_bit;
+          mask_rd_err[port]     <= even_double || (pair && odd_double);
         end
       end
     end

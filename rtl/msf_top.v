@@ -80,7 +80,11 @@ module msf_top #(
   wire [NUM_PORTS-1:0] mask_rd_bank;
   wire [NUM_PORTS*LAYER_W-1:0] mask_rd_layer;
   wire [NUM_PORTS*STRIP_W-1:0] mask_rd_strip;
-  wire [NUM_PORTS-1:0] mask_rd_bit;
+  wire [NUM_PORTS-1:0] mask_rd_pair = {NUM_PORTS{1'b0}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The intake takes single strips, so the mask of strip s + 1 is unused.
+  wire [2*NUM_PORTS-1:0] mask_rd_bit;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [OFFSETS_W-1:0] offsets;
   wire [2*NUM_LAYERS*`MSF_Z_W-1:0] z_pos;
   wire [2*CFG4_W-1:0] threshold;
@@ -313,6 +317,7 @@ module msf_top #(
       .mask_rd_bank(mask_rd_bank),
       .mask_rd_layer(mask_rd_layer),
       .mask_rd_strip(mask_rd_strip),
+      .mask_rd_pair(mask_rd_pair),
       .mask_rd_bit(mask_rd_bit),
       .mask_rd_err(mask_rd_err),
       .offsets(offsets),
@@ -367,7 +372,7 @@ module msf_top #(
           .mask_rd_bank(mask_rd_bank[port]),
           .mask_rd_layer(mask_rd_layer[port*LAYER_W+:LAYER_W]),
           .mask_rd_strip(mask_rd_strip[port*STRIP_W+:STRIP_W]),
-          .mask_rd_bit(mask_rd_bit[port]),
+          .mask_rd_bit(mask_rd_bit[2*port]),
           .mask_rd_err(mask_rd_err[port]),
           .head_valid(head_valid[port]),
           .head_entry(head_entry[port*ENTRY_W+:ENTRY_W]),

@@ -983,10 +983,14 @@ module msf_upset #(
     end
   endtask
 
-  // Read a table word as stored
+  // Read a table word as stored. Mask word w is word w/2 of the odd-strip
+  // table when w is odd and of the even-strip table otherwise.
   function automatic logic [255:0] table_word(table_t which, int word);
     case (which)
-      TableMask: return 256'(tb_top.dut.u_config.u_tables.mask_mem[word]);
+      TableMask: begin
+        if (word % 2 == 1) return 256'(tb_top.dut.u_config.u_tables.mask_odd_mem[word/2]);
+        return 256'(tb_top.dut.u_config.u_tables.mask_even_mem[word/2]);
+      end
       TableOffset: return 256'(tb_top.dut.u_config.u_tables.offset_mem[word]);
       default: return 256'(tb_top.dut.u_config.u_coef.u_coef_ram.mem[word]);
     endcase
@@ -1008,8 +1012,13 @@ module msf_upset #(
     case (which)
       TableMask: begin
         clean_word[int'(which)*TableKey+word] = table_word(which, word);
-        tb_top.dut.u_config.u_tables.mask_mem[word][code_bit] =
-            ~tb_top.dut.u_config.u_tables.mask_mem[word][code_bit];
+        if (word % 2 == 1) begin
+          tb_top.dut.u_config.u_tables.mask_odd_mem[word/2][code_bit] =
+              ~tb_top.dut.u_config.u_tables.mask_odd_mem[word/2][code_bit];
+        end else begin
+          tb_top.dut.u_config.u_tables.mask_even_mem[word/2][code_bit] =
+              ~tb_top.dut.u_config.u_tables.mask_even_mem[word/2][code_bit];
+        end
       end
       TableOffset: begin
         clean_word[int'(which)*TableKey+word] = table_word(which, word);
@@ -1047,9 +1056,11 @@ module msf_upset #(
   // Check that the tables hold codewords, because flips in plain data would go uncorrected
   function automatic bit tables_protected(int coef_ram);
     bit ok = 1;
-    if ($bits(tb_top.dut.u_config.u_tables.mask_mem[0]) != MaskCodeW) begin
-      problem($sformatf("mask words are %0d bits, not SECDED codewords of %0d",
-                        $bits(tb_top.dut.u_config.u_tables.mask_mem[0]), MaskCodeW));
+    if ($bits(tb_top.dut.u_config.u_tables.mask_even_mem[0]) != MaskCodeW ||
+        $bits(tb_top.dut.u_config.u_tables.mask_odd_mem[0]) != MaskCodeW) begin
+      problem($sformatf("mask words are %0d and %0d bits, not SECDED codewords of %0d",
+                        $bits(tb_top.dut.u_config.u_tables.mask_even_mem[0]),
+                        $bits(tb_top.dut.u_config.u_tables.mask_odd_mem[0]), MaskCodeW));
       ok = 0;
     end
     if ($bits(tb_top.dut.u_config.u_tables.offset_mem[0]) != OffsetCodeW) begin

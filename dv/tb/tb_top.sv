@@ -17,7 +17,7 @@ module tb_top #(
   localparam integer STRIP_W = $clog2(NUM_STRIPS);
   localparam integer OFFSET_W = STRIP_W + 4;
   localparam integer NUM_MASKS = 1 << NUM_LAYERS;
-  localparam integer MASK_WORDS = NUM_STRIPS / 32;
+  localparam integer MASK_WORDS = NUM_STRIPS / 64;
   localparam integer MaskCodeW = MaskDataW + MaskCheckW;
   localparam integer OffsetCodeW = OFFSET_W + OffsetCheckW;
   localparam integer CoefCodeW = CoefDataW + CoefCheckW;
@@ -345,20 +345,35 @@ module tb_top #(
     u_receiver.bcr_value = bcr_value;
   endtask
 
+  // Deposit one word of the even-strip and odd-strip mask tables. Word w of
+  // a layer holds strips 64w to 64w + 63, the even ones in one table and the
+  // odd ones in the other.
+  task automatic deposit_mask_words(int bank, int layer, int word);
+    bit [31:0] even_word;
+    bit [31:0] odd_word;
+    int strip;
+    int index;
+    for (int bit_index = 0; bit_index < 32; bit_index++) begin
+      strip = 64 * word + 2 * bit_index;
+      even_word[bit_index] = bank_byte[bank][AddrMask+64*layer+strip/8][strip%8];
+      odd_word[bit_index] = bank_byte[bank][AddrMask+64*layer+(strip+1)/8][(strip+1)%8];
+    end
+    index = (bank * NUM_LAYERS + layer) * MASK_WORDS + word;
+    dut.u_config.u_tables.mask_even_mem[index] = MaskCodeW'(
+        encode(MaxDataW'(even_word), MaskDataW, MaskCheckW));
+    dut.u_config.u_tables.mask_odd_mem[index] = MaskCodeW'(
+        encode(MaxDataW'(odd_word), MaskDataW, MaskCheckW));
+  endtask
+
   // Deposit both banks into the configuration arrays
   task automatic load_tables();
-    bit [ 31:0] mask_word;
     bit [119:0] coef_word;
     for (int bank = 0; bank < 2; bank++) begin
       for (int layer = 0; layer < NUM_LAYERS; layer++) begin
 
         // Deposit strip masks
         for (int word = 0; word < MASK_WORDS; word++) begin
-          for (int byte_index = 0; byte_index < 4; byte_index++) begin
-            mask_word[8*byte_index+:8] = bank_byte[bank][AddrMask+64*layer+4*word+byte_index];
-          end
-          dut.u_config.u_tables.mask_mem[(bank*NUM_LAYERS+layer)*MASK_WORDS+word] = MaskCodeW'(
-              encode(MaxDataW'(mask_word), MaskDataW, MaskCheckW));
+          deposit_mask_words(bank, layer, word);
         end
 
         // Deposit offsets
@@ -395,7 +410,6 @@ module tb_top #(
 
   // Deposit one bank byte and refresh the backdoor word that holds it
   task automatic deposit_byte(int bank, int offset, int value);
-    bit [ 31:0] mask_word;
     bit [119:0] coef_word;
     int layer;
     int item;
@@ -407,12 +421,7 @@ module tb_top #(
     if (offset < AddrOffset) begin
       layer = offset / 64;
       if (layer >= NUM_LAYERS || offset % 64 >= NUM_STRIPS / 8) return;
-      base = offset - offset % 4;
-      for (int byte_index = 0; byte_index < 4; byte_index++) begin
-        mask_word[8*byte_index+:8] = bank_byte[bank][base+byte_index];
-      end
-      dut.u_config.u_tables.mask_mem[(bank*NUM_LAYERS+layer)*MASK_WORDS+(offset%64)/4] = MaskCodeW'(
-          encode(MaxDataW'(mask_word), MaskDataW, MaskCheckW));
+      deposit_mask_words(bank, layer, (offset % 64) / 8);
     end else if (offset < AddrZ) begin
       item = (offset - AddrOffset) / 2;
       layer = item / 64;

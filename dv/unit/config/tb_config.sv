@@ -24,6 +24,7 @@ module tb_config
   localparam MASKS = 1 << L;
   localparam MASK_BYTES = NUM_STRIPS / 8;
   localparam MASK_WORDS_PER_LAYER = NUM_STRIPS / 32;
+  localparam TABLE_WORDS_PER_LAYER = NUM_STRIPS / 64;
   localparam COEF_W = `MSF_COEF_SET_W;
   localparam STAGE_W = COEF_W - 8;
   localparam EPOCH_W = `MSF_EPOCH_W;
@@ -84,7 +85,8 @@ module tb_config
   logic [NUM_PORTS-1:0] mask_rd_bank = '0;
   logic [NUM_PORTS*LAYER_W-1:0] mask_rd_layer = '0;
   logic [NUM_PORTS*STRIP_W-1:0] mask_rd_strip = '0;
-  logic [NUM_PORTS-1:0] mask_rd_bit;
+  logic [NUM_PORTS-1:0] mask_rd_pair = '0;
+  logic [2*NUM_PORTS-1:0] mask_rd_bit;
   logic [NUM_PORTS-1:0] mask_rd_err;
   logic [2*L*NS*OFFSET_CODE_W-1:0] offsets;
   logic [2*L*8-1:0] z_pos;
@@ -143,6 +145,7 @@ module tb_config
       .mask_rd_bank(mask_rd_bank),
       .mask_rd_layer(mask_rd_layer),
       .mask_rd_strip(mask_rd_strip),
+      .mask_rd_pair(mask_rd_pair),
       .mask_rd_bit(mask_rd_bit),
       .mask_rd_err(mask_rd_err),
       .offsets(offsets),
@@ -249,14 +252,16 @@ module tb_config
   // Expected registered outputs
   bit exp_accept;
   bit exp_refuse;
-  logic [NUM_PORTS-1:0] exp_mask_bit;
+  logic [2*NUM_PORTS-1:0] exp_mask_bit;
   logic [NUM_PORTS-1:0] mask_check;
   logic [COEF_W-1:0] exp_coef;
   bit coef_check;
   logic [NUM_PORTS-1:0] exp_mask_err;
   bit exp_coef_err;
 
-  // Table words holding a double error, by word index
+  // Table words holding a double error, by word index. Mask word w is word
+  // w/2 of the odd-strip table when w is odd and of the even-strip table
+  // otherwise, so the words of one layer and bank are adjacent.
   bit bad_mask_word[int];
   bit bad_coef_word[int];
 
@@ -610,15 +615,19 @@ module tb_config
 
     // Expect datapath reads from the contents before this cycle's writes
     for (int port = 0; port < NUM_PORTS; port++) begin
+      int read_bank = int'(mask_rd_bank[port]);
+      int read_layer = int'(mask_rd_layer[port*LAYER_W+:LAYER_W]);
+      int read_strip = int'(mask_rd_strip[port*STRIP_W+:STRIP_W]);
+      bit read_pair = mask_rd_pair[port];
       mask_check[port] = !rst && xing >= INIT_XINGS;
-      exp_mask_err[port] = bad_mask_word.exists(
-          mask_word_index(
-              mask_rd_bank[port],
-              mask_rd_layer[port*LAYER_W+:LAYER_W],
-              mask_rd_strip[port*STRIP_W+:STRIP_W])
-      );
-      exp_mask_bit[port] = mask_m[mask_rd_bank[port]][mask_rd_layer[port*LAYER_W+:LAYER_W]]
-                                 [mask_rd_strip[port*STRIP_W+:STRIP_W]];
+      exp_mask_err[port] = bad_mask_word.exists(mask_word_index(read_bank, read_layer, read_strip));
+      exp_mask_bit[2*port] = mask_m[read_bank][read_layer][read_strip];
+      exp_mask_bit[2*port+1] = 1'b0;
+      if (read_pair) begin
+        exp_mask_err[port] |= bad_mask_word.exists(
+            mask_word_index(read_bank, read_layer, read_strip + 1));
+        exp_mask_bit[2*port+1] = mask_m[read_bank][read_layer][read_strip+1];
+      end
     end
     coef_check = coef_rd_valid;
     exp_coef = coef_m[coef_rd_bank][coef_rd_mask];
@@ -680,9 +689,14 @@ module tb_config
              exp_mask_err[port]
              ));
       end
-      if (mask_check[port] && !exp_mask_err[port] && mask_rd_bit[port] !== exp_mask_bit[port]) begin
+      if (mask_check[port] && !exp_mask_err[port] &&
+          mask_rd_bit[2*port+:2] !== exp_mask_bit[2*port+:2]) begin
         fail($sformatf(
-             "mask port %0d bit %b, expected %b", port, mask_rd_bit[port], exp_mask_bit[port]));
+             "mask port %0d bits %b, expected %b",
+             port,
+             mask_rd_bit[2*port+:2],
+             exp_mask_bit[2*port+:2]
+             ));
       end
     end
     if (coef_check && coef_rd_err !== exp_coef_err) begin
@@ -748,10 +762,26 @@ module tb_config
   function automatic logic [MASK_CODE_W-1:0] mask_code_m(int bank, int layer, int word_index);
     logic [MaxDataW-1:0] data = '0;
     for (int bit_index = 0; bit_index < 32; bit_index++) begin
-      data[bit_index] = mask_m[bank][layer][word_index*32+bit_index];
+      data[bit_index] = mask_m[bank][layer][(word_index/2)*64+2*bit_index+word_index%2];
     end
     return MASK_CODE_W'(encode(data, MaskDataW, MaskCheckW));
   endfunction
+
+  // Stored mask codewords, by the word index of the testbench
+  function automatic logic [MASK_CODE_W-1:0] mask_stored(input int word);
+    if (word % 2 == 1) begin
+      return dut.u_tables.mask_odd_mem[word/2];
+    end
+    return dut.u_tables.mask_even_mem[word/2];
+  endfunction
+
+  task automatic mask_deposit(input int word, input logic [MASK_CODE_W-1:0] code);
+    if (word % 2 == 1) begin
+      dut.u_tables.mask_odd_mem[word/2] = code;
+    end else begin
+      dut.u_tables.mask_even_mem[word/2] = code;
+    end
+  endtask
 
   function automatic logic [OFFSET_CODE_W-1:0] offset_code_m(int bank, int layer, int slope);
     return OFFSET_CODE_W'(encode(MaxDataW'(offset_m[bank][layer][slope]), OFFSET_W, OffsetCheckW));
@@ -771,7 +801,7 @@ module tb_config
     for (int bank = 0; bank < 2; bank++) begin
       for (int layer = 0; layer < L; layer++) begin
         for (int word_index = 0; word_index < MASK_WORDS_PER_LAYER; word_index++) begin
-          if (dut.u_tables.mask_mem[(bank*L+layer)*MASK_WORDS_PER_LAYER+word_index] !== mask_code_m(
+          if (mask_stored((bank*L+layer)*MASK_WORDS_PER_LAYER+word_index) !== mask_code_m(
                   bank, layer, word_index
               )) begin
             fail($sformatf("%s: mask bank %0d layer %0d word %0d", where, bank, layer, word_index));
@@ -813,7 +843,7 @@ module tb_config
     apply_load = (phase == LAST_PHASE) && apply_load_at.exists(xing);
     resync_load = (phase == LAST_PHASE) && resync_load_at.exists(xing);
 
-    // Read a mask bit on every port in every cycle
+    // Read a strip or a pair on every port in every cycle
     for (int port = 0; port < NUM_PORTS; port++) begin
       lateness  = $urandom_range(MAX_LATENESS, 0);
       read_xing = xing - lateness;
@@ -823,12 +853,16 @@ module tb_config
       mask_rd_bank[port] = bank_of_xing.exists(read_xing) ? bank_of_xing[read_xing] : live_m;
       mask_rd_layer[port*LAYER_W+:LAYER_W] = LAYER_W'($urandom_range(L - 1, 0));
       mask_rd_strip[port*STRIP_W+:STRIP_W] = STRIP_W'($urandom_range(NUM_STRIPS - 1, 0));
+      mask_rd_pair[port] = $urandom_range(1, 0) == 1 &&
+          mask_rd_strip[port*STRIP_W+:STRIP_W] != STRIP_W'(NUM_STRIPS - 1);
       if (force_mask_word[port] >= 0) begin
         mask_rd_bank[port] = 1'(force_mask_word[port] / (L * MASK_WORDS_PER_LAYER));
         mask_rd_layer[port*LAYER_W+:LAYER_W] =
             LAYER_W'(force_mask_word[port] / MASK_WORDS_PER_LAYER % L);
         mask_rd_strip[port*STRIP_W+:STRIP_W] = STRIP_W'(
-            (force_mask_word[port] % MASK_WORDS_PER_LAYER) * 32 + $urandom_range(31, 0));
+            (force_mask_word[port] % MASK_WORDS_PER_LAYER) / 2 * 64 +
+            2 * $urandom_range(31, 0) + force_mask_word[port] % 2);
+        mask_rd_pair[port] = 1'b0;
       end
     end
 
@@ -849,8 +883,8 @@ module tb_config
   endfunction
 
   // Word index of a mask read
-  function automatic int mask_word_index(input bit bank, input int layer, input int strip);
-    return (int'(bank) * L + layer) * MASK_WORDS_PER_LAYER + strip / 32;
+  function automatic int mask_word_index(input int bank, input int layer, input int strip);
+    return (bank * L + layer) * MASK_WORDS_PER_LAYER + strip / 64 * 2 + strip % 2;
   endfunction
 
   // Advance one cycle
@@ -1062,9 +1096,9 @@ module tb_config
   // Flip bits of stored codewords, as an upset would
   task automatic flip_mask(input int word, input int bit_index);
     logic [MASK_CODE_W-1:0] code;
-    code = dut.u_tables.mask_mem[word];
+    code = mask_stored(word);
     code[bit_index] = !code[bit_index];
-    dut.u_tables.mask_mem[word] = code;
+    mask_deposit(word, code);
   endtask
 
   task automatic flip_offset(input int word, input int bit_index);
@@ -1095,8 +1129,9 @@ module tb_config
     return {1'b0, bank == int'(live_m), 14'(offset)};
   endfunction
 
+  // A mask word covers 64 strips, the register bytes 8w to 8w + 7 of its layer
   function automatic int mask_offset(input int word);
-    return (word / MASK_WORDS_PER_LAYER % L) * 64 + (word % MASK_WORDS_PER_LAYER) * 4;
+    return (word / MASK_WORDS_PER_LAYER % L) * 64 + (word % MASK_WORDS_PER_LAYER) / 2 * 8;
   endfunction
 
   function automatic int offset_offset(input int word);
@@ -1113,7 +1148,7 @@ module tb_config
     idle(2);
     force_mask_word[0] = -1;
     if (with_bus) begin
-      for (int byte_index = 0; byte_index < 4; byte_index++) begin
+      for (int byte_index = 0; byte_index < 8; byte_index++) begin
         bus_check(bank_addr(word / (MASK_WORDS / 2), mask_offset(word) + byte_index));
       end
     end
@@ -1260,13 +1295,13 @@ module tb_config
     if (offset_state(
             double_offset[0]
         ) != 2 || classify(
-            MaxCodeW'(dut.u_tables.mask_mem[double_mask[0]]), MaskDataW, MaskCheckW
+            MaxCodeW'(mask_stored(double_mask[0])), MaskDataW, MaskCheckW
         ) != 2) begin
       fail("scrub rewrote a word with a double error");
     end
 
     // Rewrite every byte of the shadow words, deposit the live words
-    for (int byte_index = 0; byte_index < 4; byte_index++) begin
+    for (int byte_index = 0; byte_index < 8; byte_index++) begin
       model_byte_rewrite(mask_offset(double_mask[0]) + byte_index);
     end
     for (int byte_index = 0; byte_index < 2; byte_index++) begin
@@ -1279,8 +1314,8 @@ module tb_config
     bad_mask_word.delete();
     bad_coef_word.delete();
     word = double_mask[1];
-    dut.u_tables.mask_mem[word] =
-        mask_code_m(int'(live_m), word / MASK_WORDS_PER_LAYER % L, word % MASK_WORDS_PER_LAYER);
+    mask_deposit(word, mask_code_m(
+                 int'(live_m), word / MASK_WORDS_PER_LAYER % L, word % MASK_WORDS_PER_LAYER));
     dut.u_coef.u_coef_ram.mem[double_coef[1]] = coef_code_m(int'(live_m), double_coef[1] % MASKS);
     idle(2);
     double_mask.delete();
@@ -1304,7 +1339,7 @@ module tb_config
     bus_write(`MSF_REG_SCRUB, 8'd0);
     idle(4);
     for (int word = 0; word < MASK_WORDS; word++) begin
-      mask_saved[word] = dut.u_tables.mask_mem[word];
+      mask_saved[word] = mask_stored(word);
       first = $urandom_range(MASK_CODE_W - 1, 0);
       flip_mask(word, first);
       flip_mask(word, (first + $urandom_range(MASK_CODE_W - 1, 1)) % MASK_CODE_W);
@@ -1334,7 +1369,7 @@ module tb_config
 
     // Put the words back
     for (int word = 0; word < MASK_WORDS; word++) begin
-      dut.u_tables.mask_mem[word] = mask_saved[word];
+      mask_deposit(word, mask_saved[word]);
     end
     dut.u_tables.offset_mem[offset_word] = offset_saved;
     bad_mask_word.delete();
