@@ -147,11 +147,22 @@ clears the flop tables. During initialization the unit writes every
 coefficient word of both banks to zero, which is a valid codeword. Table
 readers are never stalled.
 
-The unit has three modules. ``msf_config`` holds the registers, the epoch
-state, the register bus and the bank copy control. ``msf_config_tables``
-(instance ``u_tables``) holds the strip masks and offsets in flops, and
-``msf_config_coef`` (instance ``u_coef``) holds the coefficient RAM with its
-copy and initialization.
+The unit has six modules, each in its own file.
+
+=========================  ===================  ===============================================
+Module                     Instance             Content
+=========================  ===================  ===============================================
+``msf_config``             ``u_config``         bus request, address decode, posted write,
+                                                register values for reads, counter reports
+``msf_config_registers``   ``u_registers``      banked and global registers, ``COEF`` staging
+``msf_config_epoch``       ``u_epoch_control``  apply judgement, arming, live bank, epoch
+                                                number, drain, copy, crossing table
+``msf_config_read``        ``u_register_read``  register read pipeline and its share of the
+                                                coefficient read port
+``msf_config_tables``      ``u_tables``         strip masks and offsets in flops, their scrub
+``msf_config_coef``        ``u_coef``           coefficient RAM, its copy, initialization and
+                                                scrub
+=========================  ===================  ===============================================
 
 An accepted apply switches the bank of crossings from S on, counts the drain
 as 126 cycles from phase 0 of S and then copies the live bank into the freed
@@ -1281,29 +1292,29 @@ Instance (under ``msf_top``)                  Width     Fields
 ============================================  ========  ==================================================
 ``u_config.u_request``                        26        write, read, address, data of the bus request
 ``u_config.u_post``                           25        posted write valid, address, data
-``u_config.u_z_pos``                          128 (64)  ``z_pos`` of both banks
-``u_config.u_threshold``                      8         ``threshold``
-``u_config.u_cluster_width``                  8         ``cluster_width``
-``u_config.u_road_width``                     16        ``road_width``
-``u_config.u_min_layers``                     8         ``min_layers``
-``u_config.u_qual_layers``                    8         ``qual_layers``
-``u_config.u_qual_chi2``                      16        ``qual_chi2``
-``u_config.u_orbit_length``                   12        ``ORBIT_LENGTH``
-``u_config.u_bcr_value``                      12        ``BCR_VALUE``
-``u_config.u_cal_delay``                      8         ``CAL_DELAY``
-``u_config.u_watchdog``                       8         ``WATCHDOG``
-``u_config.u_scrub``                          1         ``SCRUB``
-``u_config.u_refused``                        2         ``ORBIT_REFUSED``, ``APPLY_REFUSED``
-``u_config.u_stages``                         16        staged low bytes of ``ORBIT_LENGTH``,
+``u_config.u_registers.u_z_pos``              128 (64)  ``z_pos`` of both banks
+``u_config.u_registers.u_threshold``          8         ``threshold``
+``u_config.u_registers.u_cluster_width``      8         ``cluster_width``
+``u_config.u_registers.u_road_width``         16        ``road_width``
+``u_config.u_registers.u_min_layers``         8         ``min_layers``
+``u_config.u_registers.u_qual_layers``        8         ``qual_layers``
+``u_config.u_registers.u_qual_chi2``          16        ``qual_chi2``
+``u_config.u_registers.u_orbit_length``       12        ``ORBIT_LENGTH``
+``u_config.u_registers.u_bcr_value``          12        ``BCR_VALUE``
+``u_config.u_registers.u_cal_delay``          8         ``CAL_DELAY``
+``u_config.u_registers.u_watchdog``           8         ``WATCHDOG``
+``u_config.u_registers.u_scrub``              1         ``SCRUB``
+``u_config.u_registers.u_refused``            2         ``ORBIT_REFUSED``, ``APPLY_REFUSED``
+``u_config.u_registers.u_stages``             16        staged low bytes of ``ORBIT_LENGTH``,
                                                         ``BCR_VALUE``
-``u_config.u_coef_stage``                     112       ``COEF`` bytes 0 to 13
-``u_config.u_read``                           43 (39)   read state, reply kind, byte, coefficient
+``u_config.u_registers.u_coef_stage``         112       ``COEF`` bytes 0 to 13
+``u_config.u_register_read.u_read``           43 (39)   read state, reply kind, byte, coefficient
                                                         address, held value, read data, done
-``u_config.u_capture``                        120       read capture
-``u_config.u_epoch``                          22        live bank, epoch, apply received, apply
+``u_config.u_register_read.u_capture``        120       read capture
+``u_config.u_epoch_control.u_epoch``          22        live bank, epoch, apply received, apply
                                                         armed, first of epoch, drain, drain cycles
                                                         left, copy, copy start
-``u_config.u_xing_table``                     96        ``xing_bank``, ``xing_epoch``,
+``u_config.u_epoch_control.u_xing_table``     96        ``xing_bank``, ``xing_epoch``,
                                                         ``xing_epoch_first``
 ``u_config.u_report``                         8         apply accepted, apply refused,
                                                         ``ecc_corrected``, ``ecc_uncorrectable``

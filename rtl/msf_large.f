@@ -11,6 +11,9 @@ rtl/msf_fcmd.v
 rtl/msf_watchdog.v
 rtl/msf_config_tables.v
 rtl/msf_config_coef.v
+rtl/msf_config_registers.v
+rtl/msf_config_epoch.v
+rtl/msf_config_read.v
 rtl/msf_config.v
 rtl/msf_i2c_filter.v
 rtl/msf_i2c_target.v

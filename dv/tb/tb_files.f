@@ -7,6 +7,7 @@ dv/checkers/msf_watchdog_checker.sv
 dv/checkers/msf_config_tables_checker.sv
 dv/checkers/msf_config_coef_checker.sv
 dv/checkers/msf_config_checker.sv
+dv/checkers/msf_config_epoch_checker.sv
 dv/checkers/msf_i2c_target_checker.sv
 dv/checkers/msf_port_queue_checker.sv
 dv/checkers/msf_intake_port_checker.sv

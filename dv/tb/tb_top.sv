@@ -330,13 +330,13 @@ module tb_top #(
   // Deposit the global registers that the test sets
   task automatic load_globals();
     if (orbit_length != DefaultOrbit) begin
-      `MSF_DEPOSIT_VOTED(dut.u_config.u_orbit_length, , 12'(orbit_length))
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_registers.u_orbit_length, , 12'(orbit_length))
       $display("tb: orbit length %0d deposited in crossing %0d phase %0d", orbit_length,
                cycle_count / XingCycles, cycle_count % XingCycles);
     end
-    if (bcr_value != 0) `MSF_DEPOSIT_VOTED(dut.u_config.u_bcr_value, , 12'(bcr_value))
-    if (cal_delay != 0) `MSF_DEPOSIT_VOTED(dut.u_config.u_cal_delay, , 8'(cal_delay))
-    if (watchdog_margin != 0) `MSF_DEPOSIT_VOTED(dut.u_config.u_watchdog, , 8'(watchdog_margin))
+    if (bcr_value != 0) `MSF_DEPOSIT_VOTED(dut.u_config.u_registers.u_bcr_value, , 12'(bcr_value))
+    if (cal_delay != 0) `MSF_DEPOSIT_VOTED(dut.u_config.u_registers.u_cal_delay, , 8'(cal_delay))
+    if (watchdog_margin != 0) `MSF_DEPOSIT_VOTED(dut.u_config.u_registers.u_watchdog, , 8'(watchdog_margin))
     if (bcr_value != 0 || cal_delay != 0 || watchdog_margin != 0) begin
       $display("tb: BCR_VALUE %0d, CAL_DELAY %0d, WATCHDOG %0d deposited", bcr_value, cal_delay,
                watchdog_margin);
@@ -384,16 +384,16 @@ module tb_top #(
         end
 
         // Deposit z positions
-        `MSF_DEPOSIT_VOTED(dut.u_config.u_z_pos, [(bank*NUM_LAYERS+layer)*8+:8], bank_byte[bank][AddrZ+layer])
+        `MSF_DEPOSIT_VOTED(dut.u_config.u_registers.u_z_pos, [(bank*NUM_LAYERS+layer)*8+:8], bank_byte[bank][AddrZ+layer])
       end
 
       // Deposit cuts
-      `MSF_DEPOSIT_VOTED(dut.u_config.u_threshold, [4*bank+:4], bank_byte[bank][AddrThreshold][3:0])
-      `MSF_DEPOSIT_VOTED(dut.u_config.u_cluster_width, [4*bank+:4], bank_byte[bank][AddrClusterWidth][3:0])
-      `MSF_DEPOSIT_VOTED(dut.u_config.u_road_width, [8*bank+:8], bank_byte[bank][AddrRoadWidth])
-      `MSF_DEPOSIT_VOTED(dut.u_config.u_min_layers, [4*bank+:4], bank_byte[bank][AddrMinLayers][3:0])
-      `MSF_DEPOSIT_VOTED(dut.u_config.u_qual_layers, [4*bank+:4], bank_byte[bank][AddrQualLayers][3:0])
-      `MSF_DEPOSIT_VOTED(dut.u_config.u_qual_chi2, [8*bank+:8], bank_byte[bank][AddrQualChi2])
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_registers.u_threshold, [4*bank+:4], bank_byte[bank][AddrThreshold][3:0])
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_registers.u_cluster_width, [4*bank+:4], bank_byte[bank][AddrClusterWidth][3:0])
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_registers.u_road_width, [8*bank+:8], bank_byte[bank][AddrRoadWidth])
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_registers.u_min_layers, [4*bank+:4], bank_byte[bank][AddrMinLayers][3:0])
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_registers.u_qual_layers, [4*bank+:4], bank_byte[bank][AddrQualLayers][3:0])
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_registers.u_qual_chi2, [8*bank+:8], bank_byte[bank][AddrQualChi2])
 
       // Deposit coefficients
       for (int mask = 0; mask < NUM_MASKS; mask++) begin
@@ -430,19 +430,19 @@ module tb_top #(
           OffsetCodeW'(encode(MaxDataW'(OFFSET_W'(offset_value(bank, layer, item % 64))), OFFSET_W,
                               OffsetCheckW));
     end else if (offset < AddrZ + NUM_LAYERS) begin
-      `MSF_DEPOSIT_VOTED(dut.u_config.u_z_pos, [(bank*NUM_LAYERS+offset-AddrZ)*8+:8], 8'(value))
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_registers.u_z_pos, [(bank*NUM_LAYERS+offset-AddrZ)*8+:8], 8'(value))
     end else if (offset == AddrThreshold) begin
-      `MSF_DEPOSIT_VOTED(dut.u_config.u_threshold, [4*bank+:4], 4'(value))
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_registers.u_threshold, [4*bank+:4], 4'(value))
     end else if (offset == AddrClusterWidth) begin
-      `MSF_DEPOSIT_VOTED(dut.u_config.u_cluster_width, [4*bank+:4], 4'(value))
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_registers.u_cluster_width, [4*bank+:4], 4'(value))
     end else if (offset == AddrRoadWidth) begin
-      `MSF_DEPOSIT_VOTED(dut.u_config.u_road_width, [8*bank+:8], 8'(value))
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_registers.u_road_width, [8*bank+:8], 8'(value))
     end else if (offset == AddrMinLayers) begin
-      `MSF_DEPOSIT_VOTED(dut.u_config.u_min_layers, [4*bank+:4], 4'(value))
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_registers.u_min_layers, [4*bank+:4], 4'(value))
     end else if (offset == AddrQualLayers) begin
-      `MSF_DEPOSIT_VOTED(dut.u_config.u_qual_layers, [4*bank+:4], 4'(value))
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_registers.u_qual_layers, [4*bank+:4], 4'(value))
     end else if (offset == AddrQualChi2) begin
-      `MSF_DEPOSIT_VOTED(dut.u_config.u_qual_chi2, [8*bank+:8], 8'(value))
+      `MSF_DEPOSIT_VOTED(dut.u_config.u_registers.u_qual_chi2, [8*bank+:8], 8'(value))
     end else if (offset >= AddrCoef && offset < AddrCoef + 16 * NUM_MASKS && offset % 16 < 15) begin
       base = offset - offset % 16;
       for (int byte_index = 0; byte_index < 15; byte_index++) begin

@@ -1396,14 +1396,14 @@ module tb_config
     for (int index = 0; index < count; index++) begin
       choice = $urandom_range(7, 0);
       case (choice)
-        0: dut.u_threshold.u_copy_b.value_reg[$urandom_range(7, 0)] ^= 1'b1;
-        1: dut.u_xing_table.u_copy_a.value_reg[$urandom_range(95, 0)] ^= 1'b1;
-        2: dut.u_epoch.u_copy_c.value_reg[$urandom_range(21, 0)] ^= 1'b1;
+        0: dut.u_registers.u_threshold.u_copy_b.value_reg[$urandom_range(7, 0)] ^= 1'b1;
+        1: dut.u_epoch_control.u_xing_table.u_copy_a.value_reg[$urandom_range(95, 0)] ^= 1'b1;
+        2: dut.u_epoch_control.u_epoch.u_copy_c.value_reg[$urandom_range(21, 0)] ^= 1'b1;
         3: dut.u_tables.u_offset_scrub_ptr.u_copy_a.value_reg[0] ^= 1'b1;
         4: dut.u_coef.u_scrub.u_copy_b.value_reg[$urandom_range(2*L+4, 0)] ^= 1'b1;
-        5: dut.u_orbit_length.u_copy_c.value_reg[$urandom_range(11, 0)] ^= 1'b1;
-        6: dut.u_capture.u_copy_a.value_reg[$urandom_range(COEF_W-1, 0)] ^= 1'b1;
-        default: dut.u_z_pos.u_copy_b.value_reg[$urandom_range(2*L*8-1, 0)] ^= 1'b1;
+        5: dut.u_registers.u_orbit_length.u_copy_c.value_reg[$urandom_range(11, 0)] ^= 1'b1;
+        6: dut.u_register_read.u_capture.u_copy_a.value_reg[$urandom_range(COEF_W-1, 0)] ^= 1'b1;
+        default: dut.u_registers.u_z_pos.u_copy_b.value_reg[$urandom_range(2*L*8-1, 0)] ^= 1'b1;
       endcase
       idle($urandom_range(12, 3));
     end
