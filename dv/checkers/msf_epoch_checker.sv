@@ -434,9 +434,9 @@ bind msf_top msf_epoch_checker #(
     .xing_start(u_timer.xing_start),
     .init_busy(u_timer.init_busy),
     .resync_load(resync_load),
-    .live_bank(u_config.live_bank_reg),
-    .epoch(u_config.epoch_reg),
-    .epoch_first(u_config.epoch_first_reg),
+    .live_bank(u_config.live_bank),
+    .epoch(u_config.epoch),
+    .epoch_first(u_config.u_epoch_control.epoch_first_reg),
     .mask_write(u_config.u_tables.copy_start || u_config.u_tables.mask_wr_en),
     .mask_write_bank(u_config.u_tables.copy_start ? !u_config.u_tables.copy_from :
                      u_config.mask_word[$bits(u_config.mask_word)-1]),
@@ -447,8 +447,8 @@ bind msf_top msf_epoch_checker #(
     .coef_write_bank(u_config.u_coef.ram_wr_addr[$bits(u_config.u_coef.ram_wr_addr)-1]),
     .register_write(u_config.write_now && u_config.target >= 5'd3 && u_config.target <= 5'd9),
     .register_write_bank(u_config.addr_bank),
-    .register_copy(u_config.copy_start_reg),
-    .register_copy_bank(u_config.freed_bank)
+    .register_copy(u_config.copy_start),
+    .register_copy_bank(!u_config.live_bank)
 );
 
 bind msf_intake_port msf_epoch_port_checker #(

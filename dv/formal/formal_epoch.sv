@@ -4,7 +4,7 @@
 
 module formal_epoch #(
     parameter NUM_LAYERS = 4,
-    parameter NUM_STRIPS = 64,
+    parameter NUM_STRIPS = 128,
     parameter NUM_PORTS = 2,
     parameter NUM_SLOPES = 4,
     parameter LAYER_W = $clog2(NUM_LAYERS),
@@ -26,6 +26,7 @@ module formal_epoch #(
     input      [                      NUM_PORTS-1:0] mask_rd_bank,
     input      [              NUM_PORTS*LAYER_W-1:0] mask_rd_layer,
     input      [              NUM_PORTS*STRIP_W-1:0] mask_rd_strip,
+    input      [                      NUM_PORTS-1:0] mask_rd_pair,
     input                                            coef_rd_valid,
     input                                            coef_rd_bank,
     input      [                     NUM_LAYERS-1:0] coef_rd_mask,
@@ -155,7 +156,7 @@ module formal_epoch #(
   wire [                                SLOTS-1:0] xing_bank;
   wire [                        SLOTS*EPOCH_W-1:0] xing_epoch;
   wire [                                SLOTS-1:0] xing_epoch_first;
-  wire [                            NUM_PORTS-1:0] mask_rd_bit;
+  wire [                          2*NUM_PORTS-1:0] mask_rd_bit;
   wire [                            NUM_PORTS-1:0] mask_rd_err;
   wire [2*NUM_LAYERS*NUM_SLOPES*OFFSET_CODE_W-1:0] offsets;
   wire [                2*NUM_LAYERS*`MSF_Z_W-1:0] z_pos;
@@ -202,6 +203,7 @@ module formal_epoch #(
       .mask_rd_bank        (mask_rd_bank),
       .mask_rd_layer       (mask_rd_layer),
       .mask_rd_strip       (mask_rd_strip),
+      .mask_rd_pair        (mask_rd_pair),
       .mask_rd_bit         (mask_rd_bit),
       .mask_rd_err         (mask_rd_err),
       .offsets             (offsets),
@@ -276,8 +278,8 @@ module formal_epoch #(
 
   // Record every crossing at its start: live, bank, epoch and epoch-start flag
   // A resync in the last phase discards every crossing recorded so far.
-  wire live_bank = u_config.live_bank_reg;
-  wire [7:0] epoch = u_config.epoch_reg;
+  wire live_bank = u_config.live_bank;
+  wire [7:0] epoch = u_config.epoch;
   wire resync_now = resync_load && !init_busy;
   wire [3:0] slot_now = seq[3:0];
   wire [3:0] slot_before = slot_now - 4'd1;
@@ -301,7 +303,7 @@ module formal_epoch #(
         rec_live[slot_now] <= !init_busy;
         rec_bank[slot_now] <= live_bank;
         rec_epoch[slot_now*EPOCH_W+:EPOCH_W] <= epoch[EPOCH_W-1:0];
-        rec_first[slot_now] <= u_config.epoch_first_reg;
+        rec_first[slot_now] <= u_config.u_epoch_control.epoch_first_reg;
       end
     end
   end
@@ -331,7 +333,7 @@ module formal_epoch #(
   reg [1:0] bank_written;
   wire mask_write = u_config.u_tables.copy_start || u_config.u_tables.mask_wr_en;
   wire mask_bank = u_config.u_tables.copy_start ? !u_config.u_tables.copy_from :
-      u_config.u_tables.access_mask_word[MASK_INDEX_W-1];
+      u_config.u_tables.access_mask_word[MASK_INDEX_W-2];
   wire offset_write = u_config.u_tables.copy_start || u_config.u_tables.offset_wr_en;
   wire offset_bank = u_config.u_tables.copy_start ? !u_config.u_tables.copy_from :
       u_config.u_tables.access_offset_item[OFFSET_INDEX_W-1];
@@ -354,13 +356,13 @@ module formal_epoch #(
   // Keep the banked registers of the cycle before
   function automatic [BANKED_W-1:0] banked_half(input bank);
     banked_half = {
-      u_config.z_pos_reg[bank*Z_HALF+:Z_HALF],
-      u_config.threshold_reg[bank*CFG4_W+:CFG4_W],
-      u_config.cluster_width_reg[bank*CFG4_W+:CFG4_W],
-      u_config.road_width_reg[bank*ROAD_W+:ROAD_W],
-      u_config.min_layers_reg[bank*CFG4_W+:CFG4_W],
-      u_config.qual_layers_reg[bank*CFG4_W+:CFG4_W],
-      u_config.qual_chi2_reg[bank*CHI2_W+:CHI2_W]
+      z_pos[bank*Z_HALF+:Z_HALF],
+      threshold[bank*CFG4_W+:CFG4_W],
+      cluster_width[bank*CFG4_W+:CFG4_W],
+      road_width[bank*ROAD_W+:ROAD_W],
+      min_layers[bank*CFG4_W+:CFG4_W],
+      qual_layers[bank*CFG4_W+:CFG4_W],
+      qual_chi2[bank*CHI2_W+:CHI2_W]
     };
   endfunction
 
@@ -408,7 +410,7 @@ module formal_epoch #(
 
   always @(*) begin
     if (!rst && xing_start && rec_seen[slot_before]) begin
-      assert (u_config.epoch_first_reg == (epoch[EPOCH_W-1:0] != epoch_before));
+      assert (u_config.u_epoch_control.epoch_first_reg == (epoch[EPOCH_W-1:0] != epoch_before));
       assert (epoch[EPOCH_W-1:0] == epoch_before || epoch[EPOCH_W-1:0] == epoch_before + 4'd1);
     end
   end
@@ -441,7 +443,7 @@ module formal_epoch #(
   // drain lasts until the last of them has left. Crossings not live are
   // covered by the framer's alignment count.
   wire [3:0] build_slot = (phase == LAST_PHASE) ? slot_now - 4'd13 : slot_now - 4'd14;
-  wire [7:0] drain_left = {1'b0, u_config.drain_left_reg};
+  wire [7:0] drain_left = {1'b0, u_config.u_epoch_control.drain_left_reg};
   reg [3:0] help_age;
   integer help_slot;
   integer slot_age;
@@ -451,17 +453,17 @@ module formal_epoch #(
       assert (phase <= LAST_PHASE);
       assert (xing_start == (phase == 4'd0));
       assert (u_fcmd.action_reg == 4'd0 || phase == LAST_PHASE);
-      assert (!u_config.epoch_first_reg || phase == 4'd0);
-      assert (!(u_config.apply_armed_reg && u_config.apply_recent_reg));
-      assert (!(u_config.apply_armed_reg || u_config.apply_recent_reg) ||
-              !(u_config.drain_reg || u_config.copy_reg));
-      assert (!(u_config.drain_reg && u_config.copy_reg));
-      assert (!u_config.drain_reg || (drain_left <= 8'd125 && (drain_left + phase) % 9 == 8));
-      assert (!u_config.copy_start_reg || u_config.copy_reg);
+      assert (!u_config.u_epoch_control.epoch_first_reg || phase == 4'd0);
+      assert (!(u_config.u_epoch_control.apply_armed_reg && u_config.u_epoch_control.apply_recent_reg));
+      assert (!(u_config.u_epoch_control.apply_armed_reg || u_config.u_epoch_control.apply_recent_reg) ||
+              !(u_config.u_epoch_control.drain_reg || u_config.u_epoch_control.copy_reg));
+      assert (!(u_config.u_epoch_control.drain_reg && u_config.u_epoch_control.copy_reg));
+      assert (!u_config.u_epoch_control.drain_reg || (drain_left <= 8'd125 && (drain_left + phase) % 9 == 8));
+      assert (!u_config.u_epoch_control.copy_start_reg || u_config.u_epoch_control.copy_reg);
       assert (!u_config.post_valid_reg ||
               u_config.post_addr_reg[`MSF_REG_GLOBAL_BIT:`MSF_REG_LIVE_BIT] == 2'b00);
       assert (!(u_config.u_coef.copy_rd_valid || u_config.u_coef.copy_wr_valid) ||
-              u_config.copy_reg);
+              u_config.u_epoch_control.copy_reg);
       assert (!init_busy || rec_live == {SLOTS{1'b0}});
       assert (!init_busy || (u_framer.align_count == 4'd14 && u_framer.slot_align));
       assert ((rec_live & ~rec_seen) == {SLOTS{1'b0}});
@@ -474,7 +476,7 @@ module formal_epoch #(
         slot_age = help_age;
         if (help_age != 4'd15 && !(help_age == 4'd0 && xing_start)) begin
           if (rec_live[help_slot] && rec_bank[help_slot] != live_bank) begin
-            assert (u_config.drain_reg && 9 * slot_age + phase + drain_left >= 134);
+            assert (u_config.u_epoch_control.drain_reg && 9 * slot_age + phase + drain_left >= 134);
           end
           if (!rec_live[help_slot]) begin
             assert (slot_age + u_framer.align_count >= 14 + (phase == 4'd0));
