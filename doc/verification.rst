@@ -544,20 +544,20 @@ the target, and ``.ci/run`` runs it.
 ==========  ==========================  =====================  ===========  =============================
 Proof       Units and parameters        Result                 Time         Left out
 ==========  ==========================  =====================  ===========  =============================
-``tmr``     ``msf_tmr_reg``, widths     unbounded,             2 s          two upset copies
+``tmr``     ``msf_tmr_reg``, widths     unbounded,             2 to 3 s     two upset copies
             1, 8 and 13                 2-induction
-``framer``  ``msf_timer`` and           unbounded,             21 s         the CRC value, fit results
+``framer``  ``msf_timer`` and           unbounded,             16 s         the CRC value, fit results
             ``msf_framer`` of the       4-induction                         outside the fitter budget
             small build
-``epoch``   ``msf_timer``,              unbounded,             86 s         datapath table reads, scrub
+``epoch``   ``msf_timer``,              unbounded,             59 s         datapath table reads, scrub
             ``msf_fcmd``,               4-induction                         write-backs, the I2C target,
             ``msf_config`` (4 layers,                                       upsets
-            64 strips, 2 ports,
+            128 strips, 2 ports,
             4 slopes) and
             ``msf_framer``
-``voter``   ``msf_voter`` with 4        bounded, 16 cycles     45 to 59 s,  resync, offset decoding, the
-            slopes, 8 bins, 2 layers,   from reset (tasks      71 s and     tag lifetime, the sweep
-            32 strips                   ``lane0`` to           135 s        pacing
+``voter``   ``msf_voter`` with 4        bounded, 16 cycles     28 to 33 s,  resync, offset decoding, the
+            slopes, 8 bins, 2 layers,   from reset (tasks      47 s and     tag lifetime, the sweep
+            32 strips                   ``lane0`` to           47 s         pacing
                                         ``lane3``), 5 cycles
                                         from a free state
                                         (``start0``,
@@ -565,8 +565,8 @@ Proof       Units and parameters        Result                 Time         Left
 ==========  ==========================  =====================  ===========  =============================
 
 Times are wall-clock seconds per task as printed by ``make formal JOBS=2``
-on a shared machine. The whole target took 320 s at a load average of about
-40 on its 8 cores, and its tasks used 117 s of CPU time in all.
+on a shared machine. The whole target took 166 s at a load average of about
+35 on its 8 cores, and its tasks used 108 s of CPU time in all.
 
 Voting. From any state in which two of the three copies agree, and with any
 input, every copy holds the next value one cycle later: the reset value in
@@ -711,15 +711,15 @@ Proof           Checker and assertions                Run in
                 ``a_init_align``, ``a_align_slot``,
                 ``a_frame_crc``, ``a_frame_fit``,
                 ``a_missing_empty``
-``epoch``       ``msf_epoch_checker``:                bound in every top-level test,
-                ``a_entry_kept``, ``a_bank_epoch``,   not yet run (below)
+``epoch``       ``msf_epoch_checker``:                every top-level test, run so
+                ``a_entry_kept``, ``a_bank_epoch``,   far in the runs below
                 ``a_epoch_step``,
                 ``a_live_bank_written``,
                 ``a_header_live``,
                 ``a_header_epoch``
-``voter``       ``msf_voter_cell_checker``:           voter unit test, both builds.
-                ``a_vote_reaches_cell``,              Bound in every top-level test,
-                ``a_no_other_vote``, ``a_cell_read``  not yet run (below)
+``voter``       ``msf_voter_cell_checker``:           voter unit test, both builds,
+                ``a_vote_reaches_cell``,              and every top-level test, run
+                ``a_no_other_vote``, ``a_cell_read``  so far in the runs below
 ==============  ====================================  ==================================
 
 ``a_live_bank_written`` checks the write enables of the tables, the
@@ -733,11 +733,21 @@ later crossings from empty cells.
 
 The cell checker and the new epoch assertions are listed in the top-level
 testbench's file list (``dv/tb/tb_files.f``), so every top-level test runs
-them, but no top-level run with them has finished yet: the builds for
-``top-large-random-1``, ``top-small-random-1``, ``top-small-resync-1``,
-``top-large-accumulator_upsets-1`` and ``top-small-upsets-1`` did not
-complete on the shared machine. The testbench with them was elaborated by
-slang only, so their cost in simulation time is not measured.
+them. Built with ``SIM_OPT=-O0``, these small-build runs passed with them,
+frames and all: ``top-small-random-1``, ``top-small-resync-1``,
+``top-small-upsets-1``, ``top-small-epoch-1``, ``top-small-epoch_resync-1``
+and ``top-small-epoch_double-1``. LARGE_RECORD The cell checker costs the
+small build some simulation time. Each run below was made once with and once
+without it, from the same configuration and seed, on a loaded machine. The
+times are the wall-clock times that Verilator reports.
+
+========================  ===============  ==================
+Run                       With checker     Without checker
+========================  ===============  ==================
+``small-random-1``        14.6 s           11.6 s
+``small-resync-1``        12.5 s           8.1 s
+``small-upsets-1``        46.7 s           38.8 s
+========================  ===============  ==================
 
 Each proof and the cell checker were also run once against a planted fault
 in a copy of the RTL, and each failed as it should: the voted register
