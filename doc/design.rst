@@ -190,9 +190,27 @@ even-strip word and 4 bits in the odd-strip word of the same index, so a mask
 byte write or read touches both tables, and a register read interleaves the two
 nibbles.
 
-A byte write to a mask word or an offset decodes the stored words, merges the
-byte and writes the encoded result in the same cycle. A register read decodes
-the words it reads.
+A byte write to a mask word or an offset takes two cycles. In its commit cycle
+the stored words are decoded and the byte is merged into them, and the merged
+words, their index and a valid bit are held in a voted pending register
+(``u_mask_pending``, ``u_offset_pending``). In the next cycle they are encoded
+and written. The bank is chosen in the commit cycle, so the epoch rules of the
+register map are unchanged. The hazards of the cycle between the two halves
+are handled as follows.
+
+* A register read or a second byte write of the same word in that cycle takes
+  the pending word instead of the stored one, so back-to-back writes of one
+  word keep both bytes.
+* The scrub does not read in the cycle of the second half, and a scrub
+  write-back that meets it is dropped and the word is read again.
+* The bank copy cannot meet the second half, because a shadow write is held
+  while the drain runs and the copy starts only when the drain ends.
+* No datapath read sees the old word. The second half lands in the shadow
+  bank, or, for a write committed in phase 8 of crossing S - 1, in the new
+  live bank in phase 0 of S. The intake reads the mask of crossing S from
+  phase 2 on and the voter reads offsets later still.
+
+The checkers assert each of these. A register read decodes the words it reads.
 
 =========================  ===  =====================  ==============================================
 Signal                     Dir  W                      Meaning
@@ -1322,6 +1340,9 @@ Instance (under ``msf_top``)                  Width     Fields
 ``u_config.u_tables.u_mask_scrub_stage``      9 (7)     mask scrub valid, word, odd-strip table
 ``u_config.u_tables.u_offset_scrub_ptr``      10 (8)    offset scrub pointer
 ``u_config.u_tables.u_offset_scrub_stage``    11 (9)    offset scrub valid, word
+``u_config.u_tables.u_mask_pending``          72 (70)   pending mask write valid, word, even-strip
+                                                        data, odd-strip data
+``u_config.u_tables.u_offset_pending``        24 (21)   pending offset write valid, item, data
 ``u_config.u_coef.u_init``                    10 (6)    initialization done, address
 ``u_config.u_coef.u_copy``                    27 (15)   copy index, read valid, write valid, read
                                                         mask, write mask

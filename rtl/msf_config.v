@@ -142,7 +142,7 @@ module msf_config #(
   localparam EPOCH_VOTED = 2;
   localparam READ_VOTED = 2;
   localparam REGISTERS_VOTED = 15;
-  localparam TABLES_VOTED = 4;
+  localparam TABLES_VOTED = 6;
   localparam COEF_VOTED = 3;
   localparam NUM_VOTED = OWN_VOTED + EPOCH_VOTED + READ_VOTED + REGISTERS_VOTED + TABLES_VOTED +
       COEF_VOTED;

@@ -40,7 +40,7 @@ module msf_config_tables #(
     output                                                 mask_scrub_double,
     output                                                 offset_scrub_fixed,
     output                                                 offset_scrub_double,
-    output     [                                      3:0] mismatch
+    output     [                                      5:0] mismatch
 );
 
   localparam WORD_W = `MSF_MASK_WORD_W;
@@ -61,6 +61,8 @@ module msf_config_tables #(
   localparam [OFFSET_INDEX_W-1:0] OFFSET_LAST = OFFSET_LAST_INDEX[OFFSET_INDEX_W-1:0];
   localparam MASK_SCRUB_W = 1 + MASK_WORD_INDEX_W;
   localparam OFFSET_SCRUB_W = 1 + OFFSET_INDEX_W;
+  localparam MASK_PENDING_W = 1 + TABLE_INDEX_W + 2 * WORD_W;
+  localparam OFFSET_PENDING_W = 1 + OFFSET_INDEX_W + OFFSET_W;
 
   // Codeword arrays. Strip 2i of a layer is bit i of the even-strip table and
   // strip 2i + 1 bit i of the odd-strip table.
@@ -114,9 +116,28 @@ module msf_config_tables #(
       .double_err(access_offset_double)
   );
 
+  // Pending second halves of table byte writes
+  wire mask_pending_valid;
+  wire [TABLE_INDEX_W-1:0] mask_pending_word;
+  wire [WORD_W-1:0] even_pending_data;
+  wire [WORD_W-1:0] odd_pending_data;
+  wire offset_pending_valid;
+  wire [OFFSET_INDEX_W-1:0] offset_pending_item;
+  wire [OFFSET_W-1:0] offset_pending_data;
+  wire [5:0] vote_mismatch;
+
+  // Take a word still waiting for its write from the pending stage, so a read
+  // or a second write in the next cycle sees the first write
+  wire mask_forward = mask_pending_valid && mask_pending_word == access_mask_word;
+  wire offset_forward = offset_pending_valid && offset_pending_item == access_offset_item;
+  wire [WORD_W-1:0] access_even_word = mask_forward ? even_pending_data : access_even_data;
+  wire [WORD_W-1:0] access_odd_word = mask_forward ? odd_pending_data : access_odd_data;
+  wire [OFFSET_W-1:0] access_offset_word = offset_forward ? offset_pending_data :
+      access_offset_data;
+
   // Interleave the even and odd nibbles of the register byte
-  wire [3:0] access_even_nibble = access_even_data[access_mask_lane*4+:4];
-  wire [3:0] access_odd_nibble = access_odd_data[access_mask_lane*4+:4];
+  wire [3:0] access_even_nibble = access_even_word[access_mask_lane*4+:4];
+  wire [3:0] access_odd_nibble = access_odd_word[access_mask_lane*4+:4];
   wire [3:0] write_even_nibble = {access_data[6], access_data[4], access_data[2], access_data[0]};
   wire [3:0] write_odd_nibble = {access_data[7], access_data[5], access_data[3], access_data[1]};
 
@@ -130,30 +151,56 @@ module msf_config_tables #(
     access_odd_nibble[0],
     access_even_nibble[0]
   };
-  assign access_offset_value = access_offset_data;
+  assign access_offset_value = access_offset_word;
 
-  // Merge the written byte and encode
+  // Merge the written byte in the first cycle of a write
   reg [WORD_W-1:0] even_merged;
   reg [WORD_W-1:0] odd_merged;
   wire [OFFSET_W-1:0] offset_merged = access_offset_high ?
-      {access_data[OFFSET_W-9:0], access_offset_data[7:0]} :
-      {access_offset_data[OFFSET_W-1:8], access_data};
-  wire [MASK_CODE_W-1:0] even_wr_code;
-  wire [MASK_CODE_W-1:0] odd_wr_code;
-  wire [OFFSET_CODE_W-1:0] offset_wr_code;
+      {access_data[OFFSET_W-9:0], access_offset_word[7:0]} :
+      {access_offset_word[OFFSET_W-1:8], access_data};
 
   always @(*) begin
-    even_merged = access_even_data;
-    odd_merged = access_odd_data;
+    even_merged = access_even_word;
+    odd_merged = access_odd_word;
     even_merged[access_mask_lane*4+:4] = write_even_nibble;
     odd_merged[access_mask_lane*4+:4] = write_odd_nibble;
   end
+
+  // Hold the merged words for one cycle. They are plain data and carry the
+  // write enable and address, so they are voted.
+  msf_tmr_reg #(
+      .WIDTH(MASK_PENDING_W)
+  ) u_mask_pending (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({mask_wr_en, access_mask_word, even_merged, odd_merged}),
+      .q({mask_pending_valid, mask_pending_word, even_pending_data, odd_pending_data}),
+      .mismatch(vote_mismatch[4])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(OFFSET_PENDING_W)
+  ) u_offset_pending (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({offset_wr_en, access_offset_item, offset_merged}),
+      .q({offset_pending_valid, offset_pending_item, offset_pending_data}),
+      .mismatch(vote_mismatch[5])
+  );
+
+  // Encode in the second cycle
+  wire [  MASK_CODE_W-1:0] even_wr_code;
+  wire [  MASK_CODE_W-1:0] odd_wr_code;
+  wire [OFFSET_CODE_W-1:0] offset_wr_code;
 
   msf_secded_enc #(
       .DATA_W (WORD_W),
       .CHECK_W(MASK_CHECK_W)
   ) u_even_wr_enc (
-      .data(even_merged),
+      .data(even_pending_data),
       .code(even_wr_code)
   );
 
@@ -161,7 +208,7 @@ module msf_config_tables #(
       .DATA_W (WORD_W),
       .CHECK_W(MASK_CHECK_W)
   ) u_odd_wr_enc (
-      .data(odd_merged),
+      .data(odd_pending_data),
       .code(odd_wr_code)
   );
 
@@ -169,19 +216,18 @@ module msf_config_tables #(
       .DATA_W (OFFSET_W),
       .CHECK_W(OFFSET_CHECK_W)
   ) u_offset_wr_enc (
-      .data(offset_merged),
+      .data(offset_pending_data),
       .code(offset_wr_code)
   );
 
   // Scrub pointers and pipelines
-  wire mask_write_now = copy_start || mask_wr_en;
-  wire offset_write_now = copy_start || offset_wr_en;
+  wire mask_write_now = copy_start || mask_pending_valid;
+  wire offset_write_now = copy_start || offset_pending_valid;
 
   wire [MASK_WORD_INDEX_W-1:0] mask_scrub_ptr;
   wire [MASK_SCRUB_W-1:0] mask_scrub_stage;
   wire [OFFSET_INDEX_W-1:0] offset_scrub_ptr;
   wire [OFFSET_SCRUB_W-1:0] offset_scrub_stage;
-  wire [3:0] vote_mismatch;
 
   wire mask_scrub_valid = mask_scrub_stage[MASK_SCRUB_W-1];
   wire [MASK_WORD_INDEX_W-1:0] mask_scrub_index = mask_scrub_stage[MASK_WORD_INDEX_W-1:0];
@@ -343,9 +389,9 @@ module msf_config_tables #(
           mask_odd_mem[index+TABLE_HALF]  <= mask_odd_mem[index];
         end
       end
-    end else if (mask_wr_en) begin
-      mask_even_mem[access_mask_word] <= even_wr_code;
-      mask_odd_mem[access_mask_word]  <= odd_wr_code;
+    end else if (mask_pending_valid) begin
+      mask_even_mem[mask_pending_word] <= even_wr_code;
+      mask_odd_mem[mask_pending_word]  <= odd_wr_code;
     end else if (mask_scrub_fixed) begin
       if (mask_scrub_odd) begin
         mask_odd_mem[mask_scrub_word] <= mask_scrub_code;
@@ -369,8 +415,8 @@ module msf_config_tables #(
           offset_mem[index+OFFSET_HALF] <= offset_mem[index];
         end
       end
-    end else if (offset_wr_en) begin
-      offset_mem[access_offset_item] <= offset_wr_code;
+    end else if (offset_pending_valid) begin
+      offset_mem[offset_pending_item] <= offset_wr_code;
     end else if (offset_scrub_fixed) begin
       offset_mem[offset_scrub_index] <= offset_scrub_code;
     end

@@ -14,6 +14,9 @@ module msf_config_checker #(
     input                                  coef_rd_valid,
     input                                  coef_commit,
     input [               `MSF_BCID_W-1:0] orbit_length,
+    input                                  table_write,
+    input                                  write_bank,
+    input                                  live_bank,
     input                                  drain,
     input                                  copy,
     input                                  rd_issue,
@@ -73,6 +76,17 @@ module msf_config_checker #(
   a_replay_after_copy :
   assert property (@(posedge clk) disable iff (rst) replay |-> post_valid && !drain && !copy);
 
+  // The second half of a table byte write lands in a bank that no crossing
+  // reads, the shadow or the new live bank in phase 0 of S
+  a_table_write_bank :
+  assert property (@(posedge clk) disable iff (rst) $past(
+      table_write
+  ) |-> ($past(
+      write_bank
+  ) != live_bank && !drain) || (drain && !$past(
+      drain
+  )));
+
   // Orbit length stays at or above its minimum
   a_orbit_min :
   assert property (@(posedge clk) disable iff (rst) orbit_length >= `MSF_ORBIT_MIN);
@@ -91,6 +105,9 @@ bind msf_config msf_config_checker #(
     .coef_rd_valid(coef_rd_valid),
     .coef_commit(coef_commit),
     .orbit_length(orbit_length),
+    .table_write(wr_mask || wr_offset),
+    .write_bank(addr_bank),
+    .live_bank(live_bank),
     .drain(drain),
     .copy(copy),
     .rd_issue(rd_issue),

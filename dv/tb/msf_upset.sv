@@ -690,6 +690,8 @@ module msf_upset #(
     add_voted("u_tables", "u_mask_scrub_stage", Large ? 9 : 7);
     add_voted("u_tables", "u_offset_scrub_ptr", Large ? 10 : 8);
     add_voted("u_tables", "u_offset_scrub_stage", Large ? 11 : 9);
+    add_voted("u_tables", "u_mask_pending", Large ? 72 : 70);
+    add_voted("u_tables", "u_offset_pending", Large ? 24 : 21);
     add_voted("u_coef", "u_init", Large ? 10 : 6);
     add_voted("u_coef", "u_copy", Large ? 27 : 15);
     add_voted("u_coef", "u_scrub", Large ? 29 : 17);
