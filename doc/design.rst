@@ -210,7 +210,9 @@ are handled as follows.
   live bank in phase 0 of S. The intake reads the mask of crossing S from
   phase 2 on and the voter reads offsets later still.
 
-The checkers assert each of these. A register read decodes the words it reads.
+The checkers assert the first three, and that the second half lands in the
+shadow bank or in the first cycle of a drain. The read timing of the intake and
+the voter is not asserted here. A register read decodes the words it reads.
 
 =========================  ===  =====================  ==============================================
 Signal                     Dir  W                      Meaning
