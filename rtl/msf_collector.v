@@ -12,7 +12,7 @@ module msf_collector #(
 ) (
     input clk,
     input rst,
-    input resync_load,
+    input resync_load_early,
     input [NUM_SLOPES-1:0] s_offer_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // The slots are banked by the low sequence bits alone.
@@ -43,17 +43,34 @@ module msf_collector #(
   localparam VALID_BIT = KEY_W - 1;
   localparam RESULT_W = NUM_SEGMENTS * (1 + SLOPE_W + BIN_W);
   localparam NUM_LEVELS = $clog2(NUM_SLOPES);
-  localparam NUM_VOTED = 6 + NUM_LEVELS;
+
+  // Lanes take their controls from a copy per group of eight lanes
+  localparam GROUP_LANES = 8;
+  localparam NUM_GROUPS = (NUM_SLOPES + GROUP_LANES - 1) / GROUP_LANES;
+  localparam CONTROL_W = 2 + 2 * BANK_W;
+  localparam NUM_VOTED = 6 + NUM_LEVELS + NUM_GROUPS;
   localparam VOTES_W = `MSF_VOTES_COLLECTOR_W;
 
-  // Register the close and the offer bank for every lane
-  // Each lane uses these registers directly, because a bank held in one lane
-  // alone would let an upset free or fill the slots of another crossing.
+  // Keep a copy of the resync
+  wire resync_load_reg;
+  wire resync_mismatch;
+
+  msf_tmr_reg #(
+      .WIDTH(1)
+  ) u_resync_load (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (1'b1),
+      .d       (resync_load_early),
+      .q       (resync_load_reg),
+      .mismatch(resync_mismatch)
+  );
+
+  // Register the close for the snapshot
   wire close_valid_reg;
   wire [SEQ_W-1:0] close_seq_reg;
-  wire [BANK_W-1:0] offer_bank_reg;
   wire close_mismatch;
-  wire offer_bank_mismatch;
+  wire close_valid_next = s_close_valid && !resync_load_reg;
 
   msf_tmr_reg #(
       .WIDTH(1 + SEQ_W)
@@ -61,21 +78,35 @@ module msf_collector #(
       .clk     (clk),
       .rst     (rst),
       .en      (1'b1),
-      .d       ({s_close_valid && !resync_load, s_close_seq}),
+      .d       ({close_valid_next, s_close_seq}),
       .q       ({close_valid_reg, close_seq_reg}),
       .mismatch(close_mismatch)
   );
 
-  msf_tmr_reg #(
-      .WIDTH(BANK_W)
-  ) u_offer_bank (
-      .clk     (clk),
-      .rst     (rst),
-      .en      (1'b1),
-      .d       (s_offer_seq[BANK_W-1:0]),
-      .q       (offer_bank_reg),
-      .mismatch(offer_bank_mismatch)
-  );
+  // Register the resync, the close and the offer bank once per group of
+  // lanes, loaded with the values of the central registers. Each lane uses
+  // its group's voted copy directly, because a bank held in one lane alone
+  // would let an upset free or fill the slots of another crossing.
+  wire [NUM_GROUPS*CONTROL_W-1:0] group_control;
+  wire [NUM_GROUPS-1:0] group_mismatch;
+
+  genvar group;
+  generate
+    for (group = 0; group < NUM_GROUPS; group = group + 1) begin : gen_lane_group
+      msf_tmr_reg #(
+          .WIDTH(CONTROL_W)
+      ) u_lane_control (
+          .clk     (clk),
+          .rst     (rst),
+          .en      (1'b1),
+          .d       ({
+            resync_load_early, close_valid_next, s_close_seq[BANK_W-1:0], s_offer_seq[BANK_W-1:0]
+          }),
+          .q       (group_control[group*CONTROL_W+:CONTROL_W]),
+          .mismatch(group_mismatch[group])
+      );
+    end
+  endgenerate
 
   // Keep two slots per lane and bank
   wire [NUM_SLOPES*2*KEY_W-1:0] snap_key;
@@ -83,6 +114,8 @@ module msf_collector #(
   genvar lane;
   generate
     for (lane = 0; lane < NUM_SLOPES; lane = lane + 1) begin : gen_lane
+      wire [CONTROL_W-1:0] control = group_control[(lane/GROUP_LANES)*CONTROL_W+:CONTROL_W];
+
       msf_collector_lane #(
           .NUM_LAYERS(NUM_LAYERS),
           .NUM_SLOPES(NUM_SLOPES),
@@ -91,14 +124,14 @@ module msf_collector #(
       ) u_lane (
           .clk        (clk),
           .rst        (rst),
-          .resync_load(resync_load),
+          .resync_load(control[CONTROL_W-1]),
           .offer_valid(s_offer_valid[lane]),
-          .offer_bank (offer_bank_reg),
+          .offer_bank (control[BANK_W-1:0]),
           .offer_bin  (s_offer_bin[lane*BIN_W+:BIN_W]),
           .offer_mask (s_offer_mask[lane*NUM_LAYERS+:NUM_LAYERS]),
           .offer_count(s_offer_count[lane*COUNT_W+:COUNT_W]),
-          .close_valid(close_valid_reg),
-          .close_bank (close_seq_reg[BANK_W-1:0]),
+          .close_valid(control[2*BANK_W]),
+          .close_bank (control[BANK_W+:BANK_W]),
           .snap_key   (snap_key[lane*2*KEY_W+:2*KEY_W])
       );
     end
@@ -115,7 +148,7 @@ module msf_collector #(
       .clk     (clk),
       .rst     (rst),
       .en      (1'b1),
-      .d       ({close_valid_reg && !resync_load, close_seq_reg}),
+      .d       ({close_valid_reg && !resync_load_reg, close_seq_reg}),
       .q       ({snap_valid_reg, snap_seq_reg}),
       .mismatch(snap_mismatch)
   );
@@ -135,7 +168,7 @@ module msf_collector #(
   ) u_rank_engine (
       .clk        (clk),
       .rst        (rst),
-      .resync_load(resync_load),
+      .resync_load(resync_load_reg),
       .snap_valid (snap_valid_reg),
       .snap_seq   (snap_seq_reg),
       .snap_key   (snap_key),
@@ -199,7 +232,7 @@ module msf_collector #(
     end
 
     // Forget every result on a resync
-    if (resync_load) begin
+    if (resync_load_reg) begin
       tag_valid_next = {NUM_ENTRIES{1'b0}};
     end
   end
@@ -209,7 +242,7 @@ module msf_collector #(
   ) u_tag_valid (
       .clk     (clk),
       .rst     (rst),
-      .en      (root_valid || resync_load),
+      .en      (root_valid || resync_load_reg),
       .d       (tag_valid_next),
       .q       (tag_valid),
       .mismatch(tag_valid_mismatch)
@@ -274,10 +307,11 @@ module msf_collector #(
       .OUT_W(VOTES_W)
   ) u_mismatch_count (
       .bits ({
+          group_mismatch,
+          resync_mismatch,
           ovf_mismatch,
           engine_mismatch,
           snap_mismatch,
-          offer_bank_mismatch,
           close_mismatch,
           tag_seq_mismatch,
           tag_valid_mismatch

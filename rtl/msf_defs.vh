@@ -125,10 +125,10 @@
 // Corrected-register counts of the units, each wide enough for its voted registers
 `define MSF_VOTES_TIMER_W 4
 `define MSF_VOTES_INTAKE_W 4
-`define MSF_VOTES_COLLECTOR_W 4
+`define MSF_VOTES_COLLECTOR_W 5
 `define MSF_VOTES_FITTER_W 2
-`define MSF_VOTES_FRAMER_W 2
-`define MSF_VOTES_HITBUF_W 1
+`define MSF_VOTES_FRAMER_W 3
+`define MSF_VOTES_HITBUF_W 2
 `define MSF_VOTES_CONFIG_W 5
 `define MSF_VOTES_FCMD_W 4
 `define MSF_VOTES_WATCHDOG_W 3

@@ -11,12 +11,13 @@ module msf_fcmd (
     input                          xing_start,
     input  [       `MSF_SEQ_W-1:0] seq,
     input  [      `MSF_BCID_W-1:0] bcid,
-    input                          init_busy,
+    input                          init_busy_early,
     input  [                  7:0] cal_delay,
     output                         bcr_load,
     output                         apply_receive,
     output                         apply_load,
     output                         fcmd_resync_load,
+    output                         fcmd_resync_early,
     output                         cal_pulse,
     output                         cal_valid,
     output [       `MSF_SEQ_W-1:0] cal_seq,
@@ -30,7 +31,7 @@ module msf_fcmd (
   localparam PHASE_W = `MSF_PHASE_W;
   localparam SEQ_W = `MSF_SEQ_W;
   localparam CODE_W = `MSF_FCMD_CODE_W;
-  localparam NUM_VOTED = 8;
+  localparam NUM_VOTED = 9;
   localparam VOTES_W = `MSF_VOTES_FCMD_W;
   localparam DELAY_W = 8;
   localparam [PHASE_W-1:0] LAST_PHASE = `MSF_LAST_PHASE;
@@ -84,10 +85,24 @@ module msf_fcmd (
 
   wire                 input_valid_reg;
   wire [          7:0] input_data_reg;
+  wire                 init_busy_reg;
 
   wire [NUM_VOTED-1:0] mismatch;
   wire [  VOTES_W-1:0] mismatch_sum;
   reg  [  VOTES_W-1:0] vote_mismatch_count_reg;
+
+  // Keep a copy of the initialization state
+  msf_tmr_reg #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b1)
+  ) u_init_busy (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(init_busy_early),
+      .q(init_busy_reg),
+      .mismatch(mismatch[8])
+  );
 
   // Register the port, dropping transfers of initialization
   msf_tmr_reg #(
@@ -96,7 +111,7 @@ module msf_fcmd (
       .clk(clk),
       .rst(rst),
       .en(1'b1),
-      .d({s_fcmd_valid && !init_busy, s_fcmd_data}),
+      .d({s_fcmd_valid && !init_busy_reg, s_fcmd_data}),
       .q({input_valid_reg, input_data_reg}),
       .mismatch(mismatch[7])
   );
@@ -296,6 +311,9 @@ module msf_fcmd (
   assign bcr_load = action_reg[ACT_BCR];
   assign apply_load = action_reg[ACT_APPLY];
   assign fcmd_resync_load = action_reg[ACT_RESYNC];
+
+  // Announce the resync one cycle ahead, for the copies in every unit
+  assign fcmd_resync_early = action_next[ACT_RESYNC];
 
   // Send an apply in the cycle it is judged, one cycle after its transfer. An
   // apply sent in phase 8 then arrives in phase 0, which the configuration

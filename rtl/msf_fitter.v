@@ -23,7 +23,7 @@ module msf_fitter #(
 ) (
     input clk,
     input rst,
-    input resync_load,
+    input resync_load_early,
 
     input [`MSF_PHASE_W-1:0] phase,
     input [`MSF_SEQ_W-1:0] seq,
@@ -64,7 +64,7 @@ module msf_fitter #(
 
   // Datapath widths
   localparam Z_W = `MSF_Z_W;
-  localparam NUM_VOTED = 2;
+  localparam NUM_VOTED = 3;
   localparam VOTES_W = `MSF_VOTES_FITTER_W;
   localparam COEF_W = `MSF_COEF_W;
   localparam FRAC = `MSF_COEF_FRAC;
@@ -129,6 +129,21 @@ module msf_fitter #(
   localparam SIDE_SEQ = SIDE_SLOPE + SLOPE_W;
   localparam SIDE_W = SIDE_SEQ + `MSF_SEQ_W;
 
+  // Keep a copy of the resync
+  wire resync_load_reg;
+  wire resync_mismatch;
+
+  msf_tmr_reg #(
+      .WIDTH(1)
+  ) u_resync_load (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (1'b1),
+      .d       (resync_load_early),
+      .q       (resync_load_reg),
+      .mismatch(resync_mismatch)
+  );
+
   // Load the read crossing in phase 3
   // The read crossing is held until the next phase 3, because the choice
   // stages read the registered hit-buffer output directly for nine cycles.
@@ -159,7 +174,7 @@ module msf_fitter #(
       rd_seq_next  = rd_seq_load;
       rd_bank_next = xing_bank[rd_seq_load[`MSF_HB_BANK_W-1:0]];
     end
-    if (resync_load) begin
+    if (resync_load_reg) begin
       warm_next = {WARM_W{1'b0}};
       rd_live_next = 1'b0;
     end
@@ -202,7 +217,7 @@ module msf_fitter #(
     end else if (issue_rest) begin
       queue_left_next = queue_left - 1'b1;
     end
-    if (resync_load) begin
+    if (resync_load_reg) begin
       queue_left_next = {`MSF_SEG_COUNT_W{1'b0}};
     end
   end
@@ -242,7 +257,7 @@ module msf_fitter #(
     if (rst) begin
       valid_reg <= {ST_CHI - ST_ROAD + 1{1'b0}};
     end else begin
-      valid_reg <= {valid_reg[ST_CHI-1:ST_ROAD], issue_valid} & {ST_CHI - ST_ROAD + 1{!resync_load}};
+      valid_reg <= {valid_reg[ST_CHI-1:ST_ROAD], issue_valid} & {ST_CHI - ST_ROAD + 1{!resync_load_reg}};
     end
   end
 
@@ -698,7 +713,7 @@ module msf_fitter #(
   end
 
   always @(posedge clk) begin
-    if (rst || resync_load || out_now) begin
+    if (rst || resync_load_reg || out_now) begin
       acc_count_reg <= {`MSF_SEG_COUNT_W{1'b0}};
       acc_segments_reg <= {NUM_SEGMENTS * SEG_W{1'b0}};
     end else begin
@@ -715,7 +730,7 @@ module msf_fitter #(
       m_fit_count_reg <= {`MSF_SEG_COUNT_W{1'b0}};
       m_fit_segments_reg <= {NUM_SEGMENTS * SEG_W{1'b0}};
     end else begin
-      m_fit_valid_reg <= out_now && out_live && !resync_load;
+      m_fit_valid_reg <= out_now && out_live && !resync_load_reg;
       if (out_now) begin
         m_fit_seq_reg <= seq - RESULT_XINGS;
         m_fit_count_reg <= count_next;
@@ -737,7 +752,7 @@ module msf_fitter #(
       .IN_W (NUM_VOTED),
       .OUT_W(VOTES_W)
   ) u_mismatch_count (
-      .bits ({queue_mismatch, read_mismatch}),
+      .bits ({resync_mismatch, queue_mismatch, read_mismatch}),
       .count(mismatch_sum)
   );
 

@@ -21,12 +21,12 @@ module msf_framer #(
 ) (
     input                                   clk,
     input                                   rst,
-    input                                   resync_load,
+    input                                   resync_load_early,
     input  [              `MSF_PHASE_W-1:0] phase,
     input                                   xing_start,
     input  [                `MSF_SEQ_W-1:0] seq,
     input  [               `MSF_BCID_W-1:0] bcid,
-    input                                   init_busy,
+    input                                   init_busy_early,
     input  [`MSF_HB_BANKS*`MSF_EPOCH_W-1:0] xing_epoch,
     input  [             `MSF_HB_BANKS-1:0] xing_epoch_first,
     input                                   s_fit_valid,
@@ -55,7 +55,7 @@ module msf_framer #(
   localparam SEQ_W = `MSF_SEQ_W;
   localparam BCID_W = `MSF_BCID_W;
   localparam EPOCH_W = `MSF_EPOCH_W;
-  localparam NUM_VOTED = 3;
+  localparam NUM_VOTED = 5;
   localparam VOTES_W = `MSF_VOTES_FRAMER_W;
   localparam PHASE_W = `MSF_PHASE_W;
   localparam COUNT_W = `MSF_SEG_COUNT_W;
@@ -123,6 +123,36 @@ module msf_framer #(
   reg  [                  LINK_W-1:0] link_next;
   reg                                 frame_missing_reg;
   reg                                 slot_missing_reg;
+
+  // Copies of the initialization state and the resync
+  wire                                init_busy_reg;
+  wire                                resync_load_reg;
+  wire                                init_busy_mismatch;
+  wire                                resync_mismatch;
+
+  // Keep copies of the initialization state and the resync
+  msf_tmr_reg #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b1)
+  ) u_init_busy (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (1'b1),
+      .d       (init_busy_early),
+      .q       (init_busy_reg),
+      .mismatch(init_busy_mismatch)
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(1)
+  ) u_resync_load (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (1'b1),
+      .d       (resync_load_early),
+      .q       (resync_load_reg),
+      .mismatch(resync_mismatch)
+  );
 
   // Decode an event to its crossing slot
   function automatic [XING_SLOTS-1:0] slot_decode;
@@ -230,7 +260,7 @@ module msf_framer #(
       fit_valid_next[s_fit_seq[FIT_INDEX_W-1:0]] = 1'b1;
       fit_seq_next[s_fit_seq[FIT_INDEX_W-1:0]*SEQ_W+:SEQ_W] = s_fit_seq;
     end
-    if (resync_load) begin
+    if (resync_load_reg) begin
       fit_valid_next = {FIT_SLOTS{1'b0}};
     end
   end
@@ -342,7 +372,7 @@ module msf_framer #(
   // Report a live frame sent without its fit result
   // A resync acts in the last phase, after the next frame was built, so the
   // word leaving now is taken from the alignment pattern directly.
-  wire slot_align_now = slot_align || resync_load;
+  wire slot_align_now = slot_align || resync_load_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -377,12 +407,12 @@ module msf_framer #(
     slot_align_next  = slot_align;
     align_count_next = align_count;
     if (build_now) begin
-      slot_align_next = init_busy || (align_count != {XING_INDEX_W{1'b0}});
+      slot_align_next = init_busy_reg || (align_count != {XING_INDEX_W{1'b0}});
     end
-    if (xing_start && !init_busy && align_count != {XING_INDEX_W{1'b0}}) begin
+    if (xing_start && !init_busy_reg && align_count != {XING_INDEX_W{1'b0}}) begin
       align_count_next = align_count - 1'b1;
     end
-    if (resync_load) begin
+    if (resync_load_reg) begin
       slot_align_next  = 1'b1;
       align_count_next = ALIGN_XINGS;
     end
@@ -442,7 +472,9 @@ module msf_framer #(
       .IN_W (NUM_VOTED),
       .OUT_W(VOTES_W)
   ) u_mismatch_count (
-      .bits ({align_mismatch, fit_seq_mismatch, fit_valid_mismatch}),
+      .bits({
+        resync_mismatch, init_busy_mismatch, align_mismatch, fit_seq_mismatch, fit_valid_mismatch
+      }),
       .count(mismatch_sum)
   );
 

@@ -12,7 +12,7 @@ module msf_hitbuf #(
 ) (
     input                                   clk,
     input                                   rst,
-    input                                   resync_load,
+    input                                   resync_load_early,
     input                                   xing_start,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the bank bits of the crossing numbers select storage.
@@ -39,6 +39,24 @@ module msf_hitbuf #(
   localparam SLOT_W = $clog2(HB_SLOTS);
   localparam integer SLOTS = HB_SLOTS;
   localparam [FILL_W-1:0] FILL_FULL = SLOTS[FILL_W-1:0];
+  localparam NUM_VOTED = 2;
+  localparam VOTES_W = `MSF_VOTES_HITBUF_W;
+
+  wire [NUM_VOTED-1:0] mismatch;
+
+  // Keep a copy of the resync
+  wire resync_load_reg;
+
+  msf_tmr_reg #(
+      .WIDTH(1)
+  ) u_resync_load (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(resync_load_early),
+      .q(resync_load_reg),
+      .mismatch(mismatch[1])
+  );
 
   // Find the slot of an arriving cluster
   wire [BANK_W-1:0] wr_bank = s_clu_seq[BANK_W-1:0];
@@ -54,7 +72,7 @@ module msf_hitbuf #(
 
   // Drop the cluster in the merge output with a resync, because its crossing
   // is discarded and must be neither stored nor counted.
-  wire wr_valid = s_clu_valid && !resync_load;
+  wire wr_valid = s_clu_valid && !resync_load_reg;
   wire wr_en = wr_valid && wr_room;
   wire [SLOT_W-1:0] wr_slot = wr_fill[SLOT_W-1:0];
 
@@ -124,8 +142,8 @@ module msf_hitbuf #(
   // crossing picks the frame that is flagged.
   wire ovf_valid_reg;
   wire [`MSF_SEQ_W-1:0] ovf_seq_reg;
-  wire ovf_mismatch;
-  reg [`MSF_VOTES_HITBUF_W-1:0] vote_mismatch_count_reg;
+  wire [VOTES_W-1:0] mismatch_sum;
+  reg [VOTES_W-1:0] vote_mismatch_count_reg;
 
   msf_tmr_reg #(
       .WIDTH(1 + `MSF_SEQ_W)
@@ -135,14 +153,23 @@ module msf_hitbuf #(
       .en(1'b1),
       .d({wr_valid && !wr_room, s_clu_seq}),
       .q({ovf_valid_reg, ovf_seq_reg}),
-      .mismatch(ovf_mismatch)
+      .mismatch(mismatch[0])
+  );
+
+  // Count the corrected registers
+  msf_count_ones #(
+      .IN_W (NUM_VOTED),
+      .OUT_W(VOTES_W)
+  ) u_mismatch_count (
+      .bits (mismatch),
+      .count(mismatch_sum)
   );
 
   always @(posedge clk) begin
     if (rst) begin
-      vote_mismatch_count_reg <= 1'b0;
+      vote_mismatch_count_reg <= {VOTES_W{1'b0}};
     end else begin
-      vote_mismatch_count_reg <= ovf_mismatch;
+      vote_mismatch_count_reg <= mismatch_sum;
     end
   end
 

@@ -14,14 +14,14 @@ module msf_merge #(
 ) (
     input                          clk,
     input                          rst,
-    input                          resync_load,
+    input                          resync_load_early,
     input  [        NUM_PORTS-1:0] head_valid,
     input  [NUM_PORTS*ENTRY_W-1:0] head_entry,
     output [        NUM_PORTS-1:0] head_pop,
     input  [     `MSF_PHASE_W-1:0] phase,
     input  [       `MSF_SEQ_W-1:0] seq,
     input  [       `MSF_SEQ_W-1:0] first_live,
-    input                          init_busy,
+    input                          init_busy_early,
     input                          vote_stall,
     output                         m_clu_valid,
     output [       `MSF_SEQ_W-1:0] m_clu_seq,
@@ -44,7 +44,7 @@ module msf_merge #(
   localparam BANK_SPAN = `MSF_ACC_BANKS;
   localparam [SEQ_W-1:0] INIT_CLOSED = `MSF_INIT_XINGS - 1;
   localparam INC_W = `MSF_CNT_INC_W;
-  localparam NUM_VOTED = 4;
+  localparam NUM_VOTED = 6;
 
   // Entry fields
   localparam LAYER_BIT = CENT_W;
@@ -67,6 +67,8 @@ module msf_merge #(
   wire    [      NUM_VOTED-1:0] mismatch;
   reg     [          INC_W-1:0] vote_mismatch_count_reg;
   wire    [          INC_W-1:0] mismatch_sum;
+  wire                          init_busy_reg;
+  wire                          resync_load_reg;
   wire    [          SEQ_W-1:0] deadline_seq;
   wire    [          SEQ_W-1:0] deadline_distance;
   wire                          deadline;
@@ -129,11 +131,35 @@ module msf_merge #(
   reg                           forced_close_valid_next;
   reg     [          INC_W-1:0] parity_drop_count_next;
 
+  // Keep copies of the initialization state and the resync
+  msf_tmr_reg #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b1)
+  ) u_init_busy (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(init_busy_early),
+      .q(init_busy_reg),
+      .mismatch(mismatch[4])
+  );
+
+  msf_tmr_reg #(
+      .WIDTH(1)
+  ) u_resync_load (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(resync_load_early),
+      .q(resync_load_reg),
+      .mismatch(mismatch[5])
+  );
+
   // Force the crossing whose deadline is next in the last phase, so that its
   // close is in the output register in phase 0 (cycle 90)
   assign deadline_early = seq - EARLY_XINGS[SEQ_W-1:0];
   assign deadline_distance = deadline_early - closed_through_reg;
-  assign deadline = (phase == `MSF_LAST_PHASE) && !init_busy &&
+  assign deadline = (phase == `MSF_LAST_PHASE) && !init_busy_reg &&
       !deadline_distance[SEQ_W-1] && (deadline_distance != {SEQ_W{1'b0}});
   assign deadline_seq = deadline_early;
 
@@ -244,9 +270,9 @@ module msf_merge #(
 
   // A resync in phase 8 of R - 1 closes everything before R
   always @* begin
-    if (init_busy) begin
+    if (init_busy_reg) begin
       closed_through_next = first_live - 1'b1;
-    end else if (resync_load) begin
+    end else if (resync_load_reg) begin
       closed_through_next = seq;
     end else if (close_now) begin
       closed_through_next = close_seq;
@@ -282,7 +308,7 @@ module msf_merge #(
         pend_seq_next[pend_scan*SEQ_W+:SEQ_W] = head_seq[pend_scan*SEQ_W+:SEQ_W];
       end
     end
-    if (resync_load) begin
+    if (resync_load_reg) begin
       pend_valid_next = {NUM_PORTS{1'b0}};
     end
   end
@@ -332,17 +358,17 @@ module msf_merge #(
   // cluster, close and drop would move an operation into another crossing, so
   // the whole register is voted.
   always @* begin
-    clu_valid_next          = grant_found && !resync_load;
+    clu_valid_next          = grant_found && !resync_load_reg;
     clu_seq_next            = clu_seq_reg;
     clu_bank_next           = clu_bank_reg;
     clu_layer_next          = clu_layer_reg;
     clu_centroid_next       = clu_centroid_reg;
-    close_valid_next        = close_now && !resync_load;
+    close_valid_next        = close_now && !resync_load_reg;
     close_seq_next          = close_seq_reg;
-    queue_drop_valid_next   = drop_found && !resync_load;
+    queue_drop_valid_next   = drop_found && !resync_load_reg;
     queue_drop_seq_next     = queue_drop_seq_reg;
-    forced_close_valid_next = forced_now && !resync_load;
-    parity_drop_count_next  = resync_load ? {INC_W{1'b0}} : parity_count;
+    forced_close_valid_next = forced_now && !resync_load_reg;
+    parity_drop_count_next  = resync_load_reg ? {INC_W{1'b0}} : parity_count;
     if (grant_found) begin
       clu_seq_next      = grant_entry[SEQ_LSB+:SEQ_W];
       clu_bank_next     = grant_entry[BANK_BIT];

@@ -15,6 +15,7 @@ module msf_timer (
     output [                      `MSF_BCID_W-1:0] bcid,
     output [                       `MSF_BCR_W-1:0] bcr_count,
     output                                         init_busy,
+    output                                         init_busy_early,
     output [                       `MSF_SEQ_W-1:0] first_live,
     output [`MSF_HIST_DEPTH*`MSF_HIST_ENTRY_W-1:0] history,
     output [               `MSF_VOTES_TIMER_W-1:0] vote_mismatch_count
@@ -233,6 +234,7 @@ module msf_timer (
   assign bcid = bcid_reg;
   assign bcr_count = bcr_count_reg;
   assign init_busy = init_busy_reg;
+  assign init_busy_early = init_busy_next;
   assign first_live = first_live_reg;
   assign history = history_reg;
   assign vote_mismatch_count = vote_mismatch_count_reg;

@@ -65,6 +65,7 @@ module msf_top #(
   wire [`MSF_BCID_W-1:0] bcid;
   wire [`MSF_BCR_W-1:0] bcr_count;
   wire init_busy;
+  wire init_busy_early;
   wire [SEQ_W-1:0] first_live;
   wire [HIST_W-1:0] history;
 
@@ -174,11 +175,14 @@ module msf_top #(
 
   // Commands, watchdog and table errors
   wire resync_load;
+  wire resync_load_early;
   wire bcr_load;
   wire apply_receive;
   wire apply_load;
   wire fcmd_resync_load;
+  wire fcmd_resync_early;
   wire watchdog_resync_load;
+  wire watchdog_resync_early;
   wire fcmd_corrected_valid;
   wire [1:0] fcmd_dropped_count;
   wire orbit_valid;
@@ -218,6 +222,7 @@ module msf_top #(
       .bcid(bcid),
       .bcr_count(bcr_count),
       .init_busy(init_busy),
+      .init_busy_early(init_busy_early),
       .first_live(first_live),
       .history(history),
       .vote_mismatch_count(timer_vote_mismatch)
@@ -232,12 +237,13 @@ module msf_top #(
       .xing_start(xing_start),
       .seq(seq),
       .bcid(bcid),
-      .init_busy(init_busy),
+      .init_busy_early(init_busy_early),
       .cal_delay(cal_delay),
       .bcr_load(bcr_load),
       .apply_receive(apply_receive),
       .apply_load(apply_load),
       .fcmd_resync_load(fcmd_resync_load),
+      .fcmd_resync_early(fcmd_resync_early),
       .cal_pulse(cal_pulse),
       .cal_valid(cal_valid),
       .cal_seq(cal_seq),
@@ -254,17 +260,20 @@ module msf_top #(
       .phase(phase),
       .xing_start(xing_start),
       .seq(seq),
-      .init_busy(init_busy),
+      .init_busy_early(init_busy_early),
       .closed_through(closed_through),
       .slot_missing_valid(slot_missing_valid),
-      .resync_load(resync_load),
+      .resync_load_early(resync_load_early),
       .watchdog_margin(watchdog_margin),
       .watchdog_resync_load(watchdog_resync_load),
+      .watchdog_resync_early(watchdog_resync_early),
       .vote_mismatch_count(watchdog_vote_mismatch)
   );
 
-  // Resync by command or by the watchdog
+  // Resync by command or by the watchdog. Units downstream of the intake
+  // keep their own copies, loaded a cycle early, to keep this net short.
   assign resync_load = fcmd_resync_load || watchdog_resync_load;
+  assign resync_load_early = fcmd_resync_early || watchdog_resync_early;
 
   msf_i2c_target u_i2c_target (
       .clk(clk),
@@ -389,14 +398,14 @@ module msf_top #(
   ) u_merge (
       .clk(clk),
       .rst(rst),
-      .resync_load(resync_load),
+      .resync_load_early(resync_load_early),
       .head_valid(head_valid),
       .head_entry(head_entry),
       .head_pop(head_pop),
       .phase(phase),
       .seq(seq),
       .first_live(first_live),
-      .init_busy(init_busy),
+      .init_busy_early(init_busy_early),
       .vote_stall(vote_stall),
       .m_clu_valid(clu_valid),
       .m_clu_seq(clu_seq),
@@ -421,8 +430,8 @@ module msf_top #(
   ) u_voter (
       .clk(clk),
       .rst(rst),
-      .init_busy(init_busy),
-      .resync_load(resync_load),
+      .init_busy_early(init_busy_early),
+      .resync_load_early(resync_load_early),
       .seq(seq),
       .first_live(first_live),
       .s_clu_valid(clu_valid),
@@ -457,7 +466,7 @@ module msf_top #(
   ) u_hitbuf (
       .clk(clk),
       .rst(rst),
-      .resync_load(resync_load),
+      .resync_load_early(resync_load_early),
       .xing_start(xing_start),
       .seq(seq),
       .s_clu_valid(clu_valid),
@@ -480,7 +489,7 @@ module msf_top #(
   ) u_collector (
       .clk(clk),
       .rst(rst),
-      .resync_load(resync_load),
+      .resync_load_early(resync_load_early),
       .s_offer_valid(offer_valid),
       .s_offer_seq(offer_seq),
       .s_offer_bin(offer_bin),
@@ -508,7 +517,7 @@ module msf_top #(
   ) u_fitter (
       .clk(clk),
       .rst(rst),
-      .resync_load(resync_load),
+      .resync_load_early(resync_load_early),
       .phase(phase),
       .seq(seq),
       .xing_bank(xing_bank),
@@ -550,12 +559,12 @@ module msf_top #(
   ) u_framer (
       .clk(clk),
       .rst(rst),
-      .resync_load(resync_load),
+      .resync_load_early(resync_load_early),
       .phase(phase),
       .xing_start(xing_start),
       .seq(seq),
       .bcid(bcid),
-      .init_busy(init_busy),
+      .init_busy_early(init_busy_early),
       .xing_epoch(xing_epoch),
       .xing_epoch_first(xing_epoch_first),
       .s_fit_valid(fit_valid),

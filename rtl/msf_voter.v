@@ -16,8 +16,8 @@ module msf_voter #(
 ) (
     input clk,
     input rst,
-    input init_busy,
-    input resync_load,
+    input init_busy_early,
+    input resync_load_early,
     input [`MSF_SEQ_W-1:0] seq,
     input [`MSF_SEQ_W-1:0] first_live,
     input s_clu_valid,
@@ -59,7 +59,7 @@ module msf_voter #(
   localparam GROUP_LANES = 8;
   localparam NUM_GROUPS = (NUM_SLOPES + GROUP_LANES - 1) / GROUP_LANES;
   localparam GROUP_W = 7;
-  localparam OWN_VOTED = 19;
+  localparam OWN_VOTED = 20 + NUM_GROUPS;
   localparam OWN_COUNT_W = $clog2(OWN_VOTED + 1);
 
   // Sweep credit, one every four cycles up to the hard limit
@@ -88,13 +88,31 @@ module msf_voter #(
   wire [SEQ_W-1:0] closed_through_reg;
   wire [OWN_VOTED-1:0] mismatch;
 
+  // Keep copies of the initialization state and the resync, and decide one
+  // cycle ahead whether the sweep may run
+  wire init_busy_reg;
+  wire resync_load_reg;
+  wire sweep_ready_reg;
+  wire sweep_ready_next;
+
+  msf_tmr_reg #(
+      .WIDTH(3),
+      .RESET_VALUE(3'b100)
+  ) u_control (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({init_busy_early, resync_load_early, sweep_ready_next}),
+      .q({init_busy_reg, resync_load_reg, sweep_ready_reg}),
+      .mismatch(mismatch[19])
+  );
+
   // Choose the operation of this cycle. A vote arriving with a resync
   // belongs to a discarded crossing and is dropped. The sweep waits in the
   // cycle that raises the stall, so the held-back cycle finds the credit at
   // its limit and no vote cycle is given up below it.
-  wire op_init = init_busy;
-  wire op_vote = !init_busy && !resync_load && s_clu_valid;
-  wire op_sweep = !init_busy && !s_clu_valid && !vote_stall_reg && (credit_reg != {CREDIT_W{1'b0}});
+  wire op_init = init_busy_reg;
+  wire op_sweep = sweep_ready_reg && !s_clu_valid;
 
   // Find the sweeps to repeat. A lane reports the stage of every operation it
   // drops, and the sweep history says whether that operation was a sweep. The
@@ -164,15 +182,19 @@ module msf_voter #(
 
   // Earn and spend sweep credit
   wire tick_earn = (tick_reg == {TICK_W{1'b1}});
-  wire [TICK_W-1:0] tick_next = init_busy ? {TICK_W{1'b0}} :
+  wire [TICK_W-1:0] tick_next = init_busy_reg ? {TICK_W{1'b0}} :
       tick_reg + {{(TICK_W - 1) {1'b0}}, 1'b1};
   wire [CREDIT_W:0] credit_sum = {1'b0, credit_reg} + {{CREDIT_W{1'b0}}, tick_earn} -
       {{CREDIT_W{1'b0}}, op_sweep};
-  wire [CREDIT_W-1:0] credit_next = init_busy ? {CREDIT_W{1'b0}} :
+  wire [CREDIT_W-1:0] credit_next = init_busy_reg ? {CREDIT_W{1'b0}} :
       ((credit_sum > {1'b0, CREDIT_MAX}) ? CREDIT_MAX : credit_sum[CREDIT_W-1:0]);
 
   // Stall once per credit at the limit, because the stalled cycle spends it
-  wire vote_stall_next = !init_busy && (credit_next == CREDIT_MAX) && !vote_stall_reg;
+  wire vote_stall_next = !init_busy_reg && (credit_next == CREDIT_MAX) && !vote_stall_reg;
+
+  // Let the sweep run in the next cycle if it has credit and no stall
+  assign sweep_ready_next = !init_busy_early && !vote_stall_next &&
+      (credit_next != {CREDIT_W{1'b0}});
 
   msf_tmr_reg #(
       .WIDTH(TICK_W)
@@ -209,8 +231,8 @@ module msf_voter #(
 
   // Follow the close stream. A resync in phase 8 of R - 1 closes every
   // crossing before R, so the sweep clears their cells.
-  wire [SEQ_W-1:0] closed_through_next = init_busy ? first_live - {{(SEQ_W - 1) {1'b0}}, 1'b1} :
-      (resync_load ? seq : (s_close_valid ? s_close_seq : closed_through_reg));
+  wire [SEQ_W-1:0] closed_through_next = init_busy_reg ? first_live - {{(SEQ_W - 1) {1'b0}}, 1'b1} :
+      (resync_load_reg ? seq : (s_close_valid ? s_close_seq : closed_through_reg));
 
   msf_tmr_reg #(
       .WIDTH(SEQ_W),
@@ -272,9 +294,9 @@ module msf_voter #(
   wire [SEQ_W-1:0] write_close_seq_reg;
   wire m_close_valid_reg;
   wire [SEQ_W-1:0] m_close_seq_reg;
-  wire [CLOSE_STAGES-1:0] close_valid_next = resync_load ? {CLOSE_STAGES{1'b0}} :
+  wire [CLOSE_STAGES-1:0] close_valid_next = resync_load_reg ? {CLOSE_STAGES{1'b0}} :
       {close_valid_reg[CLOSE_STAGES-2:0], s_close_valid};
-  wire m_close_valid_next = close_valid_reg[CLOSE_STAGES-1] && !resync_load;
+  wire m_close_valid_next = close_valid_reg[CLOSE_STAGES-1] && !resync_load_reg;
 
   msf_tmr_reg #(
       .WIDTH(4 * SEQ_W)
@@ -375,12 +397,45 @@ module msf_voter #(
     end
   end
 
-  // Count the offset errors and corrections of each group
+  // Give each group of lanes its own copy of the operation controls and
+  // the visit address, loaded with the values of the central registers, and
+  // count the offset errors and corrections of each group
+  wire [NUM_GROUPS-1:0] group_op_init;
+  wire [NUM_GROUPS-1:0] group_op_vote;
+  wire [NUM_GROUPS-1:0] group_op_sweep;
+  wire [NUM_GROUPS-1:0] group_flush;
+  wire [NUM_GROUPS*BIN_W-1:0] group_visit_addr;
+
   genvar group_index;
   generate
     for (group_index = 0; group_index < NUM_GROUPS; group_index = group_index + 1) begin : gen_group
       localparam FIRST_LANE = group_index * GROUP_LANES;
       localparam MEMBERS = (NUM_SLOPES - FIRST_LANE < GROUP_LANES) ? NUM_SLOPES - FIRST_LANE : GROUP_LANES;
+      wire lane_init_busy;
+      wire lane_resync_load;
+      wire lane_sweep_ready;
+
+      msf_tmr_reg #(
+          .WIDTH(3 + BIN_W),
+          .RESET_VALUE({3'b100, {BIN_W{1'b0}}})
+      ) u_lane_control (
+          .clk(clk),
+          .rst(rst),
+          .en(1'b1),
+          .d({init_busy_early, resync_load_early, sweep_ready_next, visit_addr_next}),
+          .q({
+            lane_init_busy,
+            lane_resync_load,
+            lane_sweep_ready,
+            group_visit_addr[group_index*BIN_W+:BIN_W]
+          }),
+          .mismatch(mismatch[20+group_index])
+      );
+
+      assign group_op_init[group_index] = lane_init_busy;
+      assign group_op_vote[group_index] = !lane_init_busy && !lane_resync_load && s_clu_valid;
+      assign group_op_sweep[group_index] = lane_sweep_ready && !s_clu_valid;
+      assign group_flush[group_index] = lane_resync_load;
 
       msf_count_ones #(
           .IN_W (MEMBERS),
@@ -565,16 +620,16 @@ module msf_voter #(
       ) u_lane (
           .clk(clk),
           .rst(rst),
-          .flush(resync_load),
-          .op_vote(op_vote),
-          .op_sweep(op_sweep),
-          .op_init(op_init),
+          .flush(group_flush[slope/GROUP_LANES]),
+          .op_vote(group_op_vote[slope/GROUP_LANES]),
+          .op_sweep(group_op_sweep[slope/GROUP_LANES]),
+          .op_init(group_op_init[slope/GROUP_LANES]),
           .op_cfg_bank(s_clu_bank),
           .op_layer(s_clu_layer),
           .op_centroid(s_clu_centroid),
           .op_acc_bank(s_clu_seq[BANK_W-1:0]),
           .op_tag(s_clu_seq[BANK_W+:TAG_W]),
-          .op_visit_addr(visit_addr_reg),
+          .op_visit_addr(group_visit_addr[(slope/GROUP_LANES)*BIN_W+:BIN_W]),
           .lane_offsets(lane_offsets),
           .open_tag_first(open_tag_first_reg),
           .open_tag_second(open_tag_second_reg),

@@ -5,11 +5,16 @@ module msf_collector_checker #(
     parameter NUM_SEGMENTS = 4,
     parameter SLOPE_W = 6,
     parameter BIN_W = 7,
-    parameter KEY_W = 21
+    parameter KEY_W = 21,
+    parameter NUM_GROUPS = (NUM_SLOPES + 7) / 8
 ) (
     input                            clk,
     input                            rst,
     input                            resync_load,
+    input                            resync_load_early,
+    input                            close_valid,
+    input [                     7:0] close_seq,
+    input [        NUM_GROUPS*8-1:0] group_control,
     input [          NUM_SLOPES-1:0] s_offer_valid,
     input [                     7:0] s_offer_seq,
     input                            s_close_valid,
@@ -156,6 +161,19 @@ module msf_collector_checker #(
   assert property (@(posedge clk) disable iff (rst) resync_load |=> tag_valid == '0)
   else $error("collector: result kept over a resync");
 
+  // The resync copy follows its sources one cycle later, and every lane
+  // group holds the resync, the registered close and the offer bank
+  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> resync_load == $past(
+      resync_load_early
+  ))
+  else $error("collector: resync copy differs from its sources");
+
+  assert property (@(posedge clk) disable iff (rst)
+      1'b1 |=> group_control == {NUM_GROUPS{resync_load, close_valid, close_seq[2:0], $past(
+      offer_bank
+  )}})
+  else $error("collector: lane group controls differ from the central registers");
+
   // Read data is packed from entry 0
   assert property (@(posedge clk) disable iff (rst) ((cand_valid + 1'b1) & cand_valid) == '0)
   else $error("collector: candidate valid bits %b not contiguous", cand_valid);
@@ -178,7 +196,11 @@ bind msf_collector msf_collector_checker #(
 ) u_collector_checker (
     .clk(clk),
     .rst(rst),
-    .resync_load(resync_load),
+    .resync_load(resync_load_reg),
+    .resync_load_early(resync_load_early),
+    .close_valid(close_valid_reg),
+    .close_seq(close_seq_reg),
+    .group_control(group_control),
     .s_offer_valid(s_offer_valid),
     .s_offer_seq(s_offer_seq),
     .s_close_valid(s_close_valid),

@@ -9,11 +9,13 @@ module msf_fcmd_checker (
     input                    xing_start,
     input [  `MSF_SEQ_W-1:0] seq,
     input                    init_busy,
+    input                    init_busy_early,
     input                    s_fcmd_valid,
     input                    bcr_load,
     input                    apply_receive,
     input                    apply_load,
     input                    fcmd_resync_load,
+    input                    fcmd_resync_early,
     input                    cal_act,
     input                    orbit_check,
     input                    cal_pulse,
@@ -100,6 +102,16 @@ module msf_fcmd_checker (
   a_orbit_error :
   assert property (@(posedge clk) disable iff (rst) orbit_error_valid |-> orbit_valid);
 
+  // The resync is announced one cycle ahead, and the copy of the
+  // initialization state follows the timer's announcement
+  a_resync_early :
+  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> fcmd_resync_load == $past(
+      fcmd_resync_early
+  ));
+
+  a_init_copy :
+  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> init_busy == $past(init_busy_early));
+
 endmodule
 
 bind msf_fcmd msf_fcmd_checker u_fcmd_checker (
@@ -108,12 +120,14 @@ bind msf_fcmd msf_fcmd_checker u_fcmd_checker (
     .phase(phase),
     .xing_start(xing_start),
     .seq(seq),
-    .init_busy(init_busy),
+    .init_busy(init_busy_reg),
+    .init_busy_early(init_busy_early),
     .s_fcmd_valid(s_fcmd_valid),
     .bcr_load(bcr_load),
     .apply_receive(apply_receive),
     .apply_load(apply_load),
     .fcmd_resync_load(fcmd_resync_load),
+    .fcmd_resync_early(fcmd_resync_early),
     .cal_act(action_reg[ACT_CAL]),
     .orbit_check(orbit_check_reg),
     .cal_pulse(cal_pulse),

@@ -96,7 +96,7 @@ bind msf_fitter msf_fitter_checker #(
 ) u_fitter_checker (
     .clk           (clk),
     .rst           (rst),
-    .resync_load   (resync_load),
+    .resync_load   (resync_load_reg),
     .phase         (phase),
     .seq           (seq),
     .cand_rd_seq   (cand_rd_seq),

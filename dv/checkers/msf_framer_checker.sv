@@ -215,7 +215,7 @@ bind msf_framer msf_framer_checker #(
     .phase(phase),
     .xing_start(xing_start),
     .seq(seq),
-    .init_busy(init_busy),
+    .init_busy(init_busy_reg),
     .s_fit_valid(s_fit_valid),
     .s_fit_seq(s_fit_seq),
     .s_fit_count(s_fit_count),

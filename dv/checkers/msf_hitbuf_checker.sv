@@ -63,7 +63,7 @@ bind msf_hitbuf msf_hitbuf_checker #(
 ) u_hitbuf_checker (
     .clk        (clk),
     .rst        (rst),
-    .resync_load(resync_load),
+    .resync_load(resync_load_reg),
     .seq        (seq),
     .s_clu_valid(s_clu_valid),
     .s_clu_seq  (s_clu_seq),

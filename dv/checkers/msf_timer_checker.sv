@@ -15,6 +15,7 @@ module msf_timer_checker (
     input [                      `MSF_BCID_W-1:0] bcid,
     input [                       `MSF_BCR_W-1:0] bcr_count,
     input                                         init_busy,
+    input                                         init_busy_early,
     input [                       `MSF_SEQ_W-1:0] first_live,
     input [`MSF_HIST_DEPTH*`MSF_HIST_ENTRY_W-1:0] history
 );
@@ -157,6 +158,10 @@ module msf_timer_checker (
   a_init_once :
   assert property (@(posedge clk) disable iff (rst) !init_busy |=> !init_busy);
 
+  // The units copy the initialization state from its value one cycle ahead
+  a_init_early :
+  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> init_busy == $past(init_busy_early));
+
 endmodule
 
 bind msf_timer msf_timer_checker u_timer_checker (
@@ -172,6 +177,7 @@ bind msf_timer msf_timer_checker u_timer_checker (
     .bcid(bcid),
     .bcr_count(bcr_count),
     .init_busy(init_busy),
+    .init_busy_early(init_busy_early),
     .first_live(first_live),
     .history(history)
 );

@@ -3,7 +3,9 @@
 module msf_top_checker #(
     parameter integer NUM_PORTS = 4,
     parameter integer STRIP_W = 9,
-    parameter integer LINK_W = 32
+    parameter integer LINK_W = 32,
+    parameter integer INIT_COPIES = 5,
+    parameter integer RESYNC_COPIES = 7
 ) (
     input                         clk,
     input                         rst,
@@ -14,7 +16,10 @@ module msf_top_checker #(
     input [     NUM_PORTS*12-1:0] s_hit_bcid,
     input [      NUM_PORTS*3-1:0] s_hit_bcr,
     input [           LINK_W-1:0] m_link_data,
-    input                         resync_load
+    input                         resync_load,
+    input                         init_busy,
+    input [      INIT_COPIES-1:0] init_busy_copies,
+    input [    RESYNC_COPIES-1:0] resync_load_copies
 );
 
   localparam [3:0] LastPhase = 4'd8;
@@ -108,6 +113,17 @@ module msf_top_checker #(
   assert property (@(posedge clk) disable iff (rst)
       frames_live_reg && align_left_reg != 0 |-> m_link_data == align_word)
   else $error("link word %h in crossing %0d after a resync", m_link_data, xing_reg);
+
+  // Every unit's copy of the initialization state and of the resync equals
+  // the timer's register and the OR of both resync sources in every cycle
+  init_copies_equal :
+  assert property (@(posedge clk) disable iff (rst) init_busy_copies == {INIT_COPIES{init_busy}})
+  else $error("copies %b of init_busy differ from %b", init_busy_copies, init_busy);
+
+  resync_copies_equal :
+  assert property (@(posedge clk) disable iff (rst)
+      resync_load_copies == {RESYNC_COPIES{resync_load}})
+  else $error("copies %b of resync_load differ from %b", resync_load_copies, resync_load);
 
   genvar port;
   generate

@@ -1,12 +1,22 @@
 // Voter checker
 
 module msf_voter_checker #(
-    parameter NUM_SLOPES = 64
+    parameter NUM_SLOPES = 64,
+    parameter BIN_W = 7,
+    parameter NUM_GROUPS = (NUM_SLOPES + 7) / 8
 ) (
-    input                  clk,
-    input                  rst,
-    input                  init_busy,
-    input                  resync_load,
+    input                        clk,
+    input                        rst,
+    input                        init_busy,
+    input                        init_busy_early,
+    input                        resync_load,
+    input                        resync_load_early,
+    input [         BIN_W-1:0] visit_addr,
+    input [    NUM_GROUPS-1:0] group_op_init,
+    input [    NUM_GROUPS-1:0] group_op_vote,
+    input [    NUM_GROUPS-1:0] group_op_sweep,
+    input [    NUM_GROUPS-1:0] group_flush,
+    input [NUM_GROUPS*BIN_W-1:0] group_visit_addr,
     input [           7:0] seq,
     input                  s_clu_valid,
     input [           7:0] s_clu_seq,
@@ -119,6 +129,28 @@ module msf_voter_checker #(
       (|m_offer_valid) && m_close_valid |-> m_offer_seq != m_close_seq)
   else $error("voter: offer of %0d with its close", m_offer_seq);
 
+  // The copies follow the announcements one cycle ahead
+  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> init_busy == $past(init_busy_early))
+  else $error("voter: initialization copy differs from the timer");
+
+  assert property (@(posedge clk) disable iff (rst)
+      1'b1 |=> resync_load == $past(resync_load_early))
+  else $error("voter: resync copy differs from its sources");
+
+  // The sweep decided a cycle ahead and the operations of every lane group
+  // are those of the central registers
+  assert property (@(posedge clk) disable iff (rst)
+      op_sweep == (!init_busy && !s_clu_valid && !vote_stall && (credit != 0)))
+  else $error("voter: sweep decision %0b differs", op_sweep);
+
+  assert property (@(posedge clk) disable iff (rst)
+      group_op_init == {NUM_GROUPS{init_busy}} &&
+      group_op_vote == {NUM_GROUPS{!init_busy && !resync_load && s_clu_valid}} &&
+      group_op_sweep == {NUM_GROUPS{op_sweep}} &&
+      group_flush == {NUM_GROUPS{resync_load}} &&
+      group_visit_addr == {NUM_GROUPS{visit_addr}})
+  else $error("voter: lane group controls differ from the central registers");
+
   // Coverage
   cover property (@(posedge clk) disable iff (rst) vote_stall);
   cover property (@(posedge clk) disable iff (rst) (|m_offer_valid) && m_close_valid);
@@ -126,12 +158,21 @@ module msf_voter_checker #(
 endmodule
 
 bind msf_voter msf_voter_checker #(
-    .NUM_SLOPES(NUM_SLOPES)
+    .NUM_SLOPES(NUM_SLOPES),
+    .BIN_W(BIN_W)
 ) u_voter_checker (
     .clk(clk),
     .rst(rst),
-    .init_busy(init_busy),
-    .resync_load(resync_load),
+    .init_busy(init_busy_reg),
+    .init_busy_early(init_busy_early),
+    .resync_load(resync_load_reg),
+    .resync_load_early(resync_load_early),
+    .visit_addr(visit_addr_reg),
+    .group_op_init(group_op_init),
+    .group_op_vote(group_op_vote),
+    .group_op_sweep(group_op_sweep),
+    .group_flush(group_flush),
+    .group_visit_addr(group_visit_addr),
     .seq(seq),
     .s_clu_valid(s_clu_valid),
     .s_clu_seq(s_clu_seq),

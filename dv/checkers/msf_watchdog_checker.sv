@@ -8,9 +8,12 @@ module msf_watchdog_checker (
     input [`MSF_PHASE_W-1:0] phase,
     input                    xing_start,
     input                    init_busy,
+    input                    init_busy_early,
     input                    resync_load,
+    input                    resync_load_early,
     input [             7:0] watchdog_margin,
-    input                    watchdog_resync_load
+    input                    watchdog_resync_load,
+    input                    watchdog_resync_early
 );
 
   // Earliest crossing after the first live one in which a stall can be seen: a lag stall
@@ -49,6 +52,21 @@ module msf_watchdog_checker (
   a_enabled :
   assert property (@(posedge clk) disable iff (rst) watchdog_resync_load |-> check_margin != 0);
 
+  // The resync request is announced one cycle ahead, and the copies follow
+  // the announcements of the timer and of both resync sources
+  a_resync_early :
+  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> watchdog_resync_load == $past(
+      watchdog_resync_early
+  ));
+
+  a_init_copy :
+  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> init_busy == $past(init_busy_early));
+
+  a_resync_copy :
+  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> resync_load == $past(
+      resync_load_early
+  ));
+
 endmodule
 
 bind msf_watchdog msf_watchdog_checker u_watchdog_checker (
@@ -56,8 +74,11 @@ bind msf_watchdog msf_watchdog_checker u_watchdog_checker (
     .rst(rst),
     .phase(phase),
     .xing_start(xing_start),
-    .init_busy(init_busy),
-    .resync_load(resync_load),
+    .init_busy(init_busy_reg),
+    .init_busy_early(init_busy_early),
+    .resync_load(resync_load_reg),
+    .resync_load_early(resync_load_early),
     .watchdog_margin(watchdog_margin),
-    .watchdog_resync_load(watchdog_resync_load)
+    .watchdog_resync_load(watchdog_resync_load),
+    .watchdog_resync_early(watchdog_resync_early)
 );

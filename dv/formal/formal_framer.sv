@@ -17,7 +17,7 @@ module formal_framer #(
     input [                  11:0] orbit_length,
     input [                  11:0] bcr_value,
     input                          bcr_load,
-    input                          resync_load,
+    input                          resync_load_early,
     input [              16*4-1:0] xing_epoch,
     input [                  15:0] xing_epoch_first,
     input                          s_fit_valid,
@@ -51,6 +51,8 @@ module formal_framer #(
   wire [ 11:0] bcid;
   wire [  2:0] bcr_count;
   wire         init_busy;
+  wire         init_busy_early;
+  reg          resync_load;
   wire [  7:0] first_live;
   wire [127:0] history;
   wire [`MSF_VOTES_TIMER_W-1:0] timer_mismatch;
@@ -71,6 +73,7 @@ module formal_framer #(
       .bcid         (bcid),
       .bcr_count    (bcr_count),
       .init_busy    (init_busy),
+      .init_busy_early(init_busy_early),
       .first_live   (first_live),
       .history      (history),
       .vote_mismatch_count(timer_mismatch)
@@ -87,12 +90,12 @@ module formal_framer #(
   ) u_framer (
       .clk               (clk),
       .rst               (rst),
-      .resync_load       (resync_load),
+      .resync_load_early (resync_load_early),
       .phase             (phase),
       .xing_start        (xing_start),
       .seq               (seq),
       .bcid              (bcid),
-      .init_busy         (init_busy),
+      .init_busy_early   (init_busy_early),
       .xing_epoch        (xing_epoch),
       .xing_epoch_first  (xing_epoch_first),
       .s_fit_valid       (s_fit_valid),
@@ -122,12 +125,30 @@ module formal_framer #(
     align_word = {4'h3, word, 8'hA5};
   endfunction
 
-  // Start from a timer whose copies agree and whose phase is in range
-  // Every other register of both units starts free.
+  // Register the resync announced one cycle ahead, as the decoder does
+  always @(posedge clk) begin
+    if (rst) begin
+      resync_load <= 1'b0;
+    end else begin
+      resync_load <= resync_load_early;
+    end
+  end
+
+  // Start from a timer whose copies agree and whose phase is in range, and
+  // from framer copies of the initialization state and the resync that
+  // equal their sources. Every other register of both units starts free.
   reg started = 1'b0;
 
   always @(posedge clk) begin
     started <= 1'b1;
+  end
+
+  always @(*) begin
+    if (!started) begin
+      assume (u_framer.init_busy_reg == init_busy);
+      assume (u_framer.resync_load_reg == resync_load);
+      assume (phase == LAST_PHASE || !resync_load);
+    end
   end
 
   always @(*) begin
@@ -145,7 +166,7 @@ module formal_framer #(
 
   // Take the fast commands in the last phase only, as the decoder sends them
   always @(*) begin
-    assume (phase == LAST_PHASE || !resync_load);
+    assume (phase == LAST_PHASE - 1 || !resync_load_early);
     assume (phase == LAST_PHASE || !bcr_load);
   end
 

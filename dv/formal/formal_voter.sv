@@ -33,6 +33,7 @@ module formal_voter #(
   localparam ITEMS = 2 * NUM_LAYERS * NUM_SLOPES;
   localparam COUNT_W = 3;
   localparam CELL_W = 1 + 4 + COUNT_W + NUM_LAYERS;
+  localparam NUM_GROUPS = (NUM_SLOPES + 7) / 8;
 
   // Reset in the first cycle, then run a short initialization
   // Initialization lasts INIT_CYCLES instead of 64 crossings. The voter
@@ -52,6 +53,9 @@ module formal_voter #(
   end
 
   wire init_busy = !FREE_START && started && init_left != 0;
+
+  // Announce the initialization state one cycle ahead, as the timer does
+  wire init_busy_early = !FREE_START && (init_left > 4'd1);
 
   always @(*) begin
     assume (rst == (!FREE_START && !started));
@@ -121,8 +125,8 @@ module formal_voter #(
   ) u_voter (
       .clk                (clk),
       .rst                (rst),
-      .init_busy          (init_busy),
-      .resync_load        (1'b0),
+      .init_busy_early    (init_busy_early),
+      .resync_load_early  (1'b0),
       .seq                (seq),
       .first_live         (first_live),
       .s_clu_valid        (s_clu_valid),
@@ -319,6 +323,13 @@ module formal_voter #(
       assume (u_voter.u_closed_through.u_copy_a.value_reg ==
               u_voter.u_closed_through.u_copy_c.value_reg);
       assume (!stall_seen);
+      assume (!u_voter.init_busy_reg);
+      assume (!u_voter.resync_load_reg);
+      assume (u_voter.sweep_ready_reg == (!u_voter.vote_stall_reg && u_voter.credit_reg != 7'd0));
+      assume (u_voter.group_op_init == {NUM_GROUPS{1'b0}});
+      assume (u_voter.group_flush == {NUM_GROUPS{1'b0}});
+      assume (u_voter.group_op_sweep == {NUM_GROUPS{u_voter.op_sweep}});
+      assume (u_voter.group_visit_addr == {NUM_GROUPS{u_voter.visit_addr_reg}});
       assume (ref_mask == {NUM_SLOPES * NUM_LAYERS{1'b0}});
       assume (ref_count == {NUM_SLOPES * COUNT_W{1'b0}});
       assume (modify_hit == {NUM_SLOPES{1'b0}});

@@ -423,7 +423,8 @@ module msf_upset #(
   localparam int CentW = StripW + 3;
   localparam int OffsetW = StripW + 4;
   localparam int BinW = $clog2(NUM_BINS);
-  localparam int VoterGroupsW = 7 * ((NUM_SLOPES + 7) / 8);
+  localparam int VoterGroups = (NUM_SLOPES + 7) / 8;
+  localparam int VoterGroupsW = 7 * VoterGroups;
   localparam int MaskWords = 2 * NUM_LAYERS * NUM_STRIPS / 32;
   localparam int OffsetWords = 2 * NUM_LAYERS * NUM_SLOPES;
   localparam int CoefWords = 2 * (1 << NUM_LAYERS);
@@ -724,6 +725,8 @@ module msf_upset #(
     add_voted("u_merge", "u_pend", 9 * ports);
     add_voted("u_merge", "u_robin", 2 * port_w);
     add_voted("u_merge", "u_output", Large ? 47 : 45);
+    add_voted("u_merge", "u_init_busy", 1);
+    add_voted("u_merge", "u_resync_load", 1);
     add_voted("u_voter", "u_visit_addr", BinW);
     add_voted("u_voter", "u_tick", 2);
     add_voted("u_voter", "u_credit", 7);
@@ -743,12 +746,16 @@ module msf_upset #(
     add_voted("u_voter", "u_table_total", 10);
     add_voted("u_voter", "u_vote_total", 10);
     add_voted("u_voter", "u_sweep_repeat", 7);
+    add_voted("u_voter", "u_control", 3);
+    add_voted("gen_group", "u_lane_control", 3 + BinW, VoterGroups);
     add_voted("u_lane", "u_offer_valid", 1, NUM_SLOPES);
     add_voted("u_hitbuf", "u_overflow", 9);
+    add_voted("u_hitbuf", "u_resync_load", 1);
 
     // Collector, fitter and framer
     add_voted("u_collector", "u_close", 9);
-    add_voted("u_collector", "u_offer_bank", 3);
+    add_voted("u_collector", "u_resync_load", 1);
+    add_voted("gen_lane_group", "u_lane_control", 8, VoterGroups);
     add_voted("u_collector", "u_snap", 9);
     add_voted("u_rank_engine", "u_list_crossing", 9);
     add_voted("gen_register", "u_level_crossing", 9, $clog2(NUM_SLOPES) - 1);
@@ -757,9 +764,12 @@ module msf_upset #(
     add_voted("u_collector", "u_overflow", 9);
     add_voted("u_fitter", "u_read", 14);
     add_voted("u_fitter", "u_queue_left", 3);
+    add_voted("u_fitter", "u_resync_load", 1);
     add_voted("u_framer", "u_align", 5);
     add_voted("u_framer", "u_fit_valid", 4);
     add_voted("u_framer", "u_fit_seq", 32);
+    add_voted("u_framer", "u_init_busy", 1);
+    add_voted("u_framer", "u_resync_load", 1);
 
     // Fast commands and watchdog
     add_voted("u_fcmd", "u_input", 9);
@@ -770,11 +780,14 @@ module msf_upset #(
     add_voted("u_fcmd", "u_cal_wait", 9);
     add_voted("u_fcmd", "u_cal_pulse", 1);
     add_voted("u_fcmd", "u_cal_seq", 8);
+    add_voted("u_fcmd", "u_init_busy", 1);
     add_voted("u_watchdog", "u_lag", 9);
     add_voted("u_watchdog", "u_closed_prev", 8);
     add_voted("u_watchdog", "u_rebase", 2);
     add_voted("u_watchdog", "u_stall", 2);
     add_voted("u_watchdog", "u_resync", 1);
+    add_voted("u_watchdog", "u_init_busy", 1);
+    add_voted("u_watchdog", "u_resync_load", 1);
   endfunction
 
   // Unit counter of an enrolled register, by the unit instance that holds it

@@ -15,6 +15,10 @@ module tb_collector #(
   localparam MAX_COUNT = 7;
   localparam K = NUM_SEGMENTS;
   localparam BANKS = 8;
+  localparam LAST_GROUP = (NUM_SLOPES + 7) / 8 - 1;
+
+  // Close bank bit 2 in a lane group's control register
+  localparam GROUP_CLOSE_BIT = 5;
   localparam READ_DELAY = 9;
   localparam OVF_DEADLINE = 11;
   localparam BANK_SPACING = READ_DELAY + 1;
@@ -62,6 +66,7 @@ module tb_collector #(
   logic clk = 1'b0;
   logic rst = 1'b1;
   logic resync_load;
+  logic resync_load_early;
   logic [NUM_SLOPES-1:0] offer_valid;
   logic [7:0] offer_seq;
   logic [NUM_SLOPES*BIN_W-1:0] offer_bin;
@@ -87,7 +92,7 @@ module tb_collector #(
   ) dut (
       .clk                (clk),
       .rst                (rst),
-      .resync_load        (resync_load),
+      .resync_load_early  (resync_load_early),
       .s_offer_valid      (offer_valid),
       .s_offer_seq        (offer_seq),
       .s_offer_bin        (offer_bin),
@@ -481,6 +486,7 @@ module tb_collector #(
     close_seq = 8'($urandom);
     rd_seq = 8'($urandom);
     resync_load = 1'b0;
+    resync_load_early = 1'b0;
   endtask
 
   // Flip one bit of one copy of a voted register
@@ -497,17 +503,19 @@ module tb_collector #(
   task automatic flip_copy();
     int bit_index;
     case ($urandom_range(
-        0, 9
+        0, 11
     ))
       0: `TB_FLIP_COPY(dut.u_tag_valid)
       1: `TB_FLIP_COPY(dut.u_tag_seq)
       2: `TB_FLIP_COPY(dut.u_close)
-      3: `TB_FLIP_COPY(dut.u_offer_bank)
+      3: `TB_FLIP_COPY(dut.gen_lane_group[0].u_lane_control)
       4: `TB_FLIP_COPY(dut.u_snap)
       5: `TB_FLIP_COPY(dut.u_overflow)
       6: `TB_FLIP_COPY(dut.u_rank_engine.u_list_crossing)
       7: `TB_FLIP_COPY(dut.u_rank_engine.gen_level[1].gen_register.u_level_crossing)
       8: `TB_FLIP_COPY(dut.u_rank_engine.gen_level[2].gen_register.u_level_crossing)
+      9: `TB_FLIP_COPY(dut.gen_lane_group[LAST_GROUP].u_lane_control)
+      10: `TB_FLIP_COPY(dut.u_resync_load)
       default: `TB_FLIP_COPY(dut.u_rank_engine.gen_level[3].gen_register.u_level_crossing)
     endcase
     flips++;
@@ -551,7 +559,9 @@ module tb_collector #(
     now++;
     if (upset_flip_next) begin
       dut.u_close.u_copy_b.value_reg[2] = ~dut.u_close.u_copy_b.value_reg[2];
-      flips++;
+      dut.gen_lane_group[0].u_lane_control.u_copy_b.value_reg[GROUP_CLOSE_BIT] =
+          ~dut.gen_lane_group[0].u_lane_control.u_copy_b.value_reg[GROUP_CLOSE_BIT];
+      flips += 2;
       upset_flip_next = 1'b0;
     end
     if (now > TICK_LIMIT) begin
@@ -670,6 +680,7 @@ module tb_collector #(
   // Resync at the end of the next cycle, then offer in the first cycle after it
   task automatic resync_dut();
     resync_request = 1'b1;
+    resync_load_early = 1'b1;
     tick();
     force_offer = 1'b1;
   endtask
@@ -912,9 +923,10 @@ module tb_collector #(
     $display("directed: resync, %0d errors", errors);
   endtask
 
-  // Flip bank bit 2 of one copy of the close register in the cycle after a
-  // close, which frees and snapshots that bank in every lane. Only the
-  // crossing closed may differ, so the crossing eight later is judged.
+  // Flip bank bit 2 of one copy of the close register and of the first lane
+  // group's copy in the cycle after a close, which frees and snapshots that
+  // bank in every lane. Only the crossing closed may differ, so the crossing
+  // eight later is judged.
   task automatic run_close_bank_upset();
     xing_c hit_x;
     xing_c later_x;

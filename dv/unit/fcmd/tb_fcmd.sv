@@ -64,6 +64,7 @@ module tb_fcmd #(
   wire [11:0] bcid;
   wire [2:0] bcr_count;
   wire init_busy;
+  wire init_busy_early;
   wire [7:0] first_live;
   wire [127:0] history;
   wire [`MSF_VOTES_TIMER_W-1:0] timer_mismatch;
@@ -71,8 +72,11 @@ module tb_fcmd #(
   wire apply_receive;
   wire apply_load;
   wire fcmd_resync_load;
+  wire fcmd_resync_early;
   wire watchdog_resync_load;
+  wire watchdog_resync_early;
   wire resync_load = fcmd_resync_load || watchdog_resync_load;
+  wire resync_load_early = fcmd_resync_early || watchdog_resync_early;
   wire cal_pulse;
   wire cal_valid;
   wire [7:0] cal_seq;
@@ -96,6 +100,7 @@ module tb_fcmd #(
       .bcid(bcid),
       .bcr_count(bcr_count),
       .init_busy(init_busy),
+      .init_busy_early(init_busy_early),
       .first_live(first_live),
       .history(history),
       .vote_mismatch_count(timer_mismatch)
@@ -110,12 +115,13 @@ module tb_fcmd #(
       .xing_start(xing_start),
       .seq(seq),
       .bcid(bcid),
-      .init_busy(init_busy),
+      .init_busy_early(init_busy_early),
       .cal_delay(cal_delay),
       .bcr_load(bcr_load),
       .apply_receive(apply_receive),
       .apply_load(apply_load),
       .fcmd_resync_load(fcmd_resync_load),
+      .fcmd_resync_early(fcmd_resync_early),
       .cal_pulse(cal_pulse),
       .cal_valid(cal_valid),
       .cal_seq(cal_seq),
@@ -132,12 +138,13 @@ module tb_fcmd #(
       .phase(phase),
       .xing_start(xing_start),
       .seq(seq),
-      .init_busy(init_busy),
+      .init_busy_early(init_busy_early),
       .closed_through(closed_through),
       .slot_missing_valid(slot_missing_valid),
-      .resync_load(resync_load),
+      .resync_load_early(resync_load_early),
       .watchdog_margin(watchdog_margin),
       .watchdog_resync_load(watchdog_resync_load),
+      .watchdog_resync_early(watchdog_resync_early),
       .vote_mismatch_count(watchdog_mismatch)
   );
 

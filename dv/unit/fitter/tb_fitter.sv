@@ -280,7 +280,7 @@ module tb_fitter;
   logic coef_rd_err = 1'b0;
   logic table_err_valid;
   logic [`MSF_SEQ_W-1:0] table_err_seq;
-  logic resync_load;
+  logic resync_load_early;
   logic [`MSF_VOTES_FITTER_W-1:0] vote_mismatch_count;
   logic m_fit_valid;
   logic [`MSF_SEQ_W-1:0] m_fit_seq;
@@ -298,7 +298,7 @@ module tb_fitter;
   ) u_fitter (
       .clk                (clk),
       .rst                (rst),
-      .resync_load        (resync_load),
+      .resync_load_early  (resync_load_early),
       .phase              (phase),
       .seq                (seq),
       .xing_bank          (xing_bank),
@@ -329,12 +329,13 @@ module tb_fitter;
       .vote_mismatch_count(vote_mismatch_count)
   );
 
-  // Resync acting at the start of crossing resync_xing
+  // Resync acting at the start of crossing resync_xing, announced to the
+  // units one cycle before its phase 8
   int resync_xing = -1;
   int resync_results = 0;
 
-  assign resync_load = !rst && resync_xing > 0 && xing == resync_xing - 1
-      && phase == `MSF_LAST_PHASE;
+  assign resync_load_early = !rst && resync_xing > 0 && xing == resync_xing - 1
+      && phase == `MSF_LAST_PHASE - 1;
 
   function automatic bit discarded(input int n);
     return resync_xing > 0 && n >= resync_xing - `MSF_CYC_FIT / `MSF_XING_CYCLES && n < resync_xing;
@@ -460,7 +461,7 @@ module tb_fitter;
   ) u_hitbuf (
       .clk           (clk),
       .rst           (rst),
-      .resync_load   (resync_load),
+      .resync_load_early(resync_load_early),
       .xing_start    (xing_start),
       .seq           (seq),
       .s_clu_valid   (clu_valid),

@@ -68,7 +68,9 @@ module tb_merge #(
   logic [7:0] seq;
   logic [7:0] first_live;
   logic init_busy;
+  logic init_busy_early;
   logic resync_load;
+  logic resync_load_early;
   logic vote_stall;
   wire m_clu_valid;
   wire [7:0] m_clu_seq;
@@ -93,14 +95,14 @@ module tb_merge #(
   ) dut (
       .clk               (clk),
       .rst               (rst),
-      .resync_load       (resync_load),
+      .resync_load_early (resync_load_early),
       .head_valid        (head_valid),
       .head_entry        (head_entry),
       .head_pop          (head_pop),
       .phase             (phase),
       .seq               (seq),
       .first_live        (first_live),
-      .init_busy         (init_busy),
+      .init_busy_early   (init_busy_early),
       .vote_stall        (vote_stall),
       .m_clu_valid       (m_clu_valid),
       .m_clu_seq         (m_clu_seq),
@@ -263,7 +265,9 @@ module tb_merge #(
     seq = 8'(xing);
     first_live = 8'(first_live_now);
     init_busy = in_reset || (xing < FIRST_LIVE);
+    init_busy_early = in_reset || ((cycle + 1) / XING_CYCLES < FIRST_LIVE);
     resync_load = !in_reset && (cycle == resync_at);
+    resync_load_early = !in_reset && (cycle + 1 == resync_at);
     vote_stall = !in_reset && stall_plan.exists(cycle);
     for (int port = 0; port < P; port++) begin
       head_valid[port] = !in_reset && (queues[port].size() > 0);
@@ -922,6 +926,9 @@ module tb_merge #(
     while (cycle % XING_CYCLES != XING_CYCLES - 2) traffic_cycle(95);
     resync_at = cycle + 1;
     first = resync_at / XING_CYCLES + 1;
+
+    // Announce the resync in this cycle, one cycle ahead as the decoder does
+    resync_load_early = 1'b1;
     traffic_cycle(130);
     for (int t = 0; t < XING_CYCLES * xings; t++) begin
       traffic_cycle(80);

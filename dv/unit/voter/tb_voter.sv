@@ -66,7 +66,9 @@ module tb_voter
   logic clk = 1'b0;
   logic rst = 1'b1;
   logic init_busy = 1'b1;
+  logic init_busy_early = 1'b1;
   logic resync_load = 1'b0;
+  logic resync_load_early = 1'b0;
   logic [7:0] xing_seq = '0;
   logic [7:0] first_live = 8'(FIRST_LIVE);
   logic s_clu_valid = 1'b0;
@@ -103,8 +105,8 @@ module tb_voter
   ) dut (
       .clk(clk),
       .rst(rst),
-      .init_busy(init_busy),
-      .resync_load(resync_load),
+      .init_busy_early(init_busy_early),
+      .resync_load_early(resync_load_early),
       .seq(xing_seq),
       .first_live(first_live),
       .s_clu_valid(s_clu_valid),
@@ -975,6 +977,8 @@ module tb_voter
     xing_seq = is_live(cyc) ? 8'(FIRST_LIVE + (cyc - live_start) / XING_CYCLES) : 8'd0;
     resync_load = resync_request && is_live(cyc) &&
         (((cyc - live_start) % XING_CYCLES) == XING_CYCLES - 1);
+    resync_load_early = resync_request && is_live(cyc + 1) &&
+        (((cyc + 1 - live_start) % XING_CYCLES) == XING_CYCLES - 1);
     if (resync_load) begin
       resync_request = 1'b0;
     end
@@ -1012,6 +1016,7 @@ module tb_voter
         (crossing - closed_through <= 2) && !(close_now && (crossing == next)) &&
         (cyc >= start_cycle(crossing));
     init_busy = !is_live(cyc);
+    init_busy_early = !is_live(cyc + 1);
     s_close_valid = close_now;
     s_close_seq = 8'(next);
     s_clu_valid = sent;
@@ -1118,7 +1123,9 @@ module tb_voter
     @(negedge clk);
     rst = 1'b1;
     init_busy = 1'b1;
+    init_busy_early = 1'b1;
     resync_load = 1'b0;
+    resync_load_early = 1'b0;
     s_clu_valid = 1'b0;
     s_close_valid = 1'b0;
     repeat (3) @(negedge clk);
@@ -1126,6 +1133,7 @@ module tb_voter
     repeat (INIT_CYCLES - 1) @(negedge clk);
     live_start = cyc + 1;
     live_armed = 1'b1;
+    init_busy_early = 1'b0;
     $display("voter: initialization ends at cycle %0d", cyc);
   endtask
 
