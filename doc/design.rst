@@ -112,6 +112,8 @@ Signal                   Dir  W     Meaning
 ``bcid``                 out  12    BCID of the current crossing
 ``bcr_count``            out  3     BCR count of the current crossing
 ``init_busy``            out  1     high in crossings 0 to 63 after reset
+``init_busy_early``      out  1     the value ``init_busy`` takes in the next cycle,
+                                    for the units' own copies
 ``first_live``           out  8     first crossing whose hits count (64 after reset)
 ``history``              out  128   entry i (``[16*i +: 16]``) is crossing seq - i:
                                     ``{live, bcr_count[2:0], bcid[11:0]}``, live
@@ -519,6 +521,8 @@ Instance (under ``msf_top``)           Width     Fields
                                                  valid, close crossing, queue drop valid,
                                                  queue drop crossing, forced close, parity
                                                  drop count (3)
+``u_merge.u_init_busy``                1         copy of ``init_busy``, reset to 1
+``u_merge.u_resync_load``              1         copy of ``resync_load``
 =====================================  ========  ==============================================
 
 The entry parity of the queue head is checked here and belongs to the port
@@ -534,7 +538,7 @@ Signal                   Dir  W               Meaning
 ``phase``                in   4
 ``seq``                  in   8
 ``first_live``           in   8
-``init_busy``            in   1
+``init_busy_early``      in   1
 ``vote_stall``           in   1               from the voter
 ``m_clu_valid``          out  1               cluster
 ``m_clu_seq``            out  8
@@ -548,7 +552,7 @@ Signal                   Dir  W               Meaning
 ``queue_drop_seq``       out  8
 ``forced_close_valid``   out  1
 ``parity_drop_count``    out  3               entries dropped on a parity error
-``resync_load``          in   1               phase 8 of R - 1
+``resync_load_early``    in   1               phase 7 of R - 1
 ``vote_mismatch_count``  out  3               register, voted registers corrected, to
                                               ``VOTES_MERGE``
 =======================  ===  ==============  ==========================================
@@ -663,6 +667,11 @@ Instance (under ``msf_top``)                   Width     Fields, from the most s
                                                          stages in any lane, sweeps issued four to
                                                          one cycles before
 ``u_voter.gen_lane[s].u_lane.u_offer_valid``   1         offer valid of lane s
+``u_voter.u_control``                          3         ``init_busy``, ``resync_load``, sweep
+                                                         allowed in this cycle, reset to 100
+``u_voter.gen_group[g].u_lane_control``        10 (9)    the three bits of ``u_control`` and the
+                                                         visit address for lanes 8g to 8g + 7,
+                                                         reset to 100 and address 0
 =============================================  ========  ==========================================
 
 In each lane every pipeline stage has one parity bit over its crossing, bank,
@@ -708,7 +717,7 @@ offers of the cluster it came with.
 =======================  ===  ==============  ==========================================
 Signal                   Dir  W               Meaning
 =======================  ===  ==============  ==========================================
-``init_busy``            in   1
+``init_busy_early``      in   1
 ``first_live``           in   8
 ``s_clu_*``              in   —               merge output
 ``s_close_valid``        in   1
@@ -733,7 +742,7 @@ Signal                   Dir  W               Meaning
 ``table_err_seq``        out  8               crossing of that cluster
 ``table_err_count``      out  10              register, lanes whose offset had a double
                                               error, to ``ECC_UNCORRECTABLE``
-``resync_load``          in   1               phase 8 of R - 1
+``resync_load_early``    in   1               phase 7 of R - 1
 ``seq``                  in   8               timer
 ``vote_mismatch_count``  out  10              register, voted registers corrected, to
                                               ``VOTES_VOTER``
@@ -759,6 +768,7 @@ is voted, because its crossing chooses the frame that is flagged.
 Instance (under ``msf_top``)  Width  Fields, from the most significant end
 ============================  =====  ==========================================
 ``u_hitbuf.u_overflow``       9      ``ovf_valid``, ``ovf_seq``
+``u_hitbuf.u_resync_load``    1      copy of ``resync_load``
 ============================  =====  ==========================================
 
 The fill counts (``u_hitbuf.g_layer[l].fill_reg``) and the centroids
@@ -767,7 +777,7 @@ The fill counts (``u_hitbuf.g_layer[l].fill_reg``) and the centroids
 =======================  ===  ======================  ==================================
 Signal                   Dir  W                       Meaning
 =======================  ===  ======================  ==================================
-``resync_load``          in   1                       phase 8 of R - 1
+``resync_load_early``    in   1                       phase 7 of R - 1
 ``xing_start``, ``seq``  in   1, 8
 ``s_clu_*``              in   —                       merge output (valid, seq, layer,
                                                       centroid)
@@ -798,10 +808,12 @@ the valid bit of every engine stage and forgets every result buffer entry.
 Results of crossings before R are therefore never returned, and no overflow
 of a discarded crossing is reported.
 
-The close, its crossing and the bank of the offers are registered once in the
-collector, voted and fanned out to every lane. No lane holds a bank number of
-its own, because a wrong bank in one lane would free or fill the slots of
-another crossing. The crossing and valid bit beside the snapshot and beside
+The close and its crossing are registered once in the collector and voted
+for the snapshot. The resync, the close, the bank of the close and the bank
+of the offers are registered again, voted, in one copy per group of eight
+lanes, and every lane of the group uses that copy. No lane holds a bank
+number of its own, because a wrong bank in one lane would free or fill the
+slots of another crossing. The crossing and valid bit beside the snapshot and beside
 every registered level of the engine are voted, because they choose the result
 entry and its tag. The overflow report is voted, because its crossing picks the
 frame that is flagged. Widths are the same in both builds, and the engine has
@@ -811,13 +823,17 @@ log2(NS) - 1 registered levels (5 in the large build, 4 in the small build).
 Instance (under ``msf_top``)                                              Width  Fields, from the most significant end
 ========================================================================  =====  =========================================
 ``u_collector.u_close``                                                   9      close valid, close crossing
-``u_collector.u_offer_bank``                                              3      bank of the offers (``s_offer_seq[2:0]``)
 ``u_collector.u_snap``                                                    9      snapshot valid, crossing
 ``u_collector.u_rank_engine.u_list_crossing``                             9      lane-list valid, crossing
 ``u_collector.u_rank_engine.gen_level[l].gen_register.u_level_crossing``  9      valid, crossing of merge level l
 ``u_collector.u_tag_valid``                                               8      one valid bit per result entry
 ``u_collector.u_tag_seq``                                                 64     crossing held by each entry (8 x 8)
 ``u_collector.u_overflow``                                                9      ``cand_ovf_valid``, ``cand_ovf_seq``
+``u_collector.u_resync_load``                                             1      copy of ``resync_load``
+``u_collector.gen_lane_group[g].u_lane_control``                          8      ``resync_load``, close valid, close
+                                                                                 bank, bank of the offers
+                                                                                 (``s_offer_seq[2:0]``), for lanes 8g to
+                                                                                 8g + 7
 ========================================================================  =====  =========================================
 
 The slot valid bits and contents, the registered offers of each lane, the
@@ -829,7 +845,7 @@ The engine holds no queue, because it accepts a snapshot in every cycle.
 =======================  ===  ==============  ==========================================
 Signal                   Dir  W               Meaning
 =======================  ===  ==============  ==========================================
-``resync_load``          in   1               phase 8 of R - 1
+``resync_load_early``    in   1               phase 7 of R - 1
 ``s_offer_*``            in   —               voter output
 ``s_close_valid``        in   1
 ``s_close_seq``          in   8
@@ -874,8 +890,8 @@ With ``resync_load`` the fitter also empties its candidate queue and the valid
 bits of its pipeline and clears the result being gathered.
 
 The voted registers are ``u_read`` (14 bits: warm-up count 4, live read 1,
-read crossing 8, read bank 1) and ``u_queue_left`` (3, candidates left to
-issue). The candidate queue contents, the pipeline and the result being
+read crossing 8, read bank 1), ``u_queue_left`` (3, candidates left to
+issue) and ``u_resync_load`` (1, copy of ``resync_load``). The candidate queue contents, the pipeline and the result being
 gathered belong to one crossing and are not voted.
 
 =======================  ===  ================  ==========================================
@@ -902,7 +918,7 @@ Signal                   Dir  W                 Meaning
 ``m_fit_seq``            out  8
 ``m_fit_count``          out  3
 ``m_fit_segments``       out  K x SEG_W      s  egment i at ``[i*SEG_W +: SEG_W]``
-``resync_load``          in   1                 phase 8 of R - 1
+``resync_load_early``    in   1                 phase 7 of R - 1
 ``table_err_valid``      out  1                 register: an offset or the coefficient
                                                 set of a candidate had a double error,
                                                 four cycles after the candidate is taken
@@ -937,8 +953,9 @@ crossing table needs no action, because each entry is cleared when its
 crossing starts.
 
 The voted registers are ``u_align`` (5 bits: alignment frame 1, alignment
-count 4), ``u_fit_valid`` (4) and ``u_fit_seq`` (4 x 8, the crossing held by
-each fit entry). The crossing table, the fit entries' segments and the frame
+count 4), ``u_fit_valid`` (4), ``u_fit_seq`` (4 x 8, the crossing held by
+each fit entry), ``u_init_busy`` (1, copy of ``init_busy``, reset to 1) and
+``u_resync_load`` (1, copy of ``resync_load``). The crossing table, the fit entries' segments and the frame
 and link registers are not voted, because each belongs to one crossing.
 
 =======================  ===  ==============  ==========================================
@@ -947,7 +964,7 @@ Signal                   Dir  W               Meaning
 ``phase``, ``seq``       in   4, 8            timer
 ``xing_start``           in   1               timer
 ``bcid``                 in   12              timer
-``init_busy``            in   1               timer
+``init_busy_early``      in   1               timer
 ``xing_epoch``           in   16 x 4          config
 ``xing_epoch_first``     in   16              config
 ``s_fit_*``              in   —               fitter
@@ -965,7 +982,7 @@ Signal                   Dir  W               Meaning
 ``table_err_seq``        in   (P + 2) x 8
 ``cal_valid``            in   1               sets the CAL flag of ``cal_seq``
 ``cal_seq``              in   8
-``resync_load``          in   1               phase 8 of R - 1
+``resync_load_early``    in   1               phase 7 of R - 1
 ``slot_missing_valid``   out  1               register, phase 0
 ``vote_mismatch_count``  out  2               register, voted registers corrected, to
                                               ``VOTES_FRAMER``
@@ -1025,12 +1042,13 @@ Signal                   Dir  W     Meaning
 ``xing_start``           in   1     timer
 ``seq``                  in   8     timer
 ``bcid``                 in   12    timer
-``init_busy``            in   1     timer
+``init_busy_early``      in   1     timer
 ``cal_delay``            in   8     from ``msf_config``
 ``bcr_load``             out  1     register, phase 8
 ``apply_receive``        out  1     decode stage, cycle after the transfer
 ``apply_load``           out  1     register, phase 8
 ``fcmd_resync_load``     out  1     register, phase 8, counts ``RESYNCS``
+``fcmd_resync_early``    out  1     phase 7, ``fcmd_resync_load`` of the next cycle
 ``cal_pulse``            out  1     register, the top-level pin
 ``cal_valid``            out  1     register, equal to ``cal_pulse``
 ``cal_seq``              out  8     register, crossing of the pulse
@@ -1060,6 +1078,7 @@ Instance (under ``msf_top``)   Width  Fields
 ``u_fcmd.u_cal_wait``          9      pulse pending, crossings left 8
 ``u_fcmd.u_cal_pulse``         1      ``cal_pulse``
 ``u_fcmd.u_cal_seq``           8      crossing of the pulse
+``u_fcmd.u_init_busy``         1      copy of ``init_busy``, reset to 1
 =============================  =====  ==================================================
 
 msf_watchdog
@@ -1094,13 +1113,15 @@ Signal                     Dir  W     Meaning
 ``phase``                  in   4     timer
 ``xing_start``             in   1     timer
 ``seq``                    in   8     timer
-``init_busy``              in   1     timer
+``init_busy_early``        in   1     timer
 ``closed_through``         in   8     from the merge
 ``slot_missing_valid``     in   1     from the framer, phase 0
-``resync_load``            in   1     resync of either source
+``resync_load_early``      in   1     phase 7, resync of either source
 ``watchdog_margin``        in   8     from ``msf_config``, 0 disables
 ``watchdog_resync_load``   out  1     register, phase 8, counts
                                       ``WATCHDOG_RESYNCS``
+``watchdog_resync_early``  out  1     phase 7, ``watchdog_resync_load`` of the
+                                      next cycle
 ``vote_mismatch_count``    out  3     register, voted registers corrected, added to
                                       the decoder's count in ``VOTES_FCMD``
 =========================  ===  ====  =============================================
@@ -1116,6 +1137,8 @@ Instance (under ``msf_top``)   Width  Fields
 ``u_watchdog.u_rebase``        2      resync two cycles ago, resync in the last cycle
 ``u_watchdog.u_stall``         2      stall found, frame report kept
 ``u_watchdog.u_resync``        1      ``watchdog_resync_load``
+``u_watchdog.u_init_busy``     1      copy of ``init_busy``, reset to 1
+``u_watchdog.u_resync_load``   1      copy of ``resync_load``
 =============================  =====  ==================================================
 
 Memories
@@ -1136,25 +1159,31 @@ Every action on the crossing counters, the epoch or the datapath is signalled
 in phase 8 of the crossing before the one it acts in, so that every unit
 switches on the same crossing boundary.
 
-========================  ===  ====  =============================================
-Signal                    Dir  W     Meaning
-========================  ===  ====  =============================================
-``bcr_load``              out  1     ``msf_fcmd`` to the timer, phase 8
-``apply_receive``         out  1     ``msf_fcmd`` to ``msf_config``, one cycle after
-                                     the transfer of a correct or corrected apply
-``apply_load``            out  1     ``msf_fcmd`` to ``msf_config``, phase 8
-``fcmd_resync_load``      out  1     ``msf_fcmd``, phase 8
-``watchdog_resync_load``  out  1     ``msf_watchdog``, phase 8
-``resync_load``           —    1     OR of the two above in ``msf_top``, to the
-                                     timer, intake ports, merge, voter,
-                                     collector, fitter, framer and configuration
-``cal_valid``             out  1     ``msf_fcmd`` to the framer, phase 0 of the
-                                     pulsed crossing
-``cal_seq``               out  8     its crossing
-``slot_missing_valid``    out  1     framer to watchdog, phase 0: the frame
-                                     started now is for a live crossing with no
-                                     fit result
-========================  ===  ====  =============================================
+==========================  ===  ====  =============================================
+Signal                      Dir  W     Meaning
+==========================  ===  ====  =============================================
+``bcr_load``                out  1     ``msf_fcmd`` to the timer, phase 8
+``apply_receive``           out  1     ``msf_fcmd`` to ``msf_config``, one cycle after
+                                       the transfer of a correct or corrected apply
+``apply_load``              out  1     ``msf_fcmd`` to ``msf_config``, phase 8
+``fcmd_resync_load``        out  1     ``msf_fcmd``, phase 8
+``fcmd_resync_early``       out  1     ``msf_fcmd``, phase 7, ``fcmd_resync_load``
+                                       of the next cycle
+``watchdog_resync_load``    out  1     ``msf_watchdog``, phase 8
+``watchdog_resync_early``   out  1     ``msf_watchdog``, phase 7,
+                                       ``watchdog_resync_load`` of the next cycle
+``resync_load``             —    1     OR of the two registers in ``msf_top``, to
+                                       the timer, intake ports and configuration
+``resync_load_early``       —    1     OR of the two early signals in ``msf_top``,
+                                       to the merge, voter, hit buffer, collector,
+                                       fitter, framer and watchdog
+``cal_valid``               out  1     ``msf_fcmd`` to the framer, phase 0 of the
+                                       pulsed crossing
+``cal_seq``                 out  8     its crossing
+``slot_missing_valid``      out  1     framer to watchdog, phase 0: the frame
+                                       started now is for a live crossing with no
+                                       fit result
+==========================  ===  ====  =============================================
 
 A unit that sees ``resync_load`` removes, by the start of the next crossing
 R, everything it holds of crossings before R that could still reach a later
@@ -1166,6 +1195,47 @@ closed-through number R - 1, so its sweep clears the cells of the discarded
 crossings. The hit buffer drops the cluster in the merge output. The
 collector frees every slot and drops the snapshots in its engine. The framer sends alignment frames in crossings R to R + 13.
 ``msf_config`` ends a running drain. None of these removals is counted.
+
+Fan-out copies
+~~~~~~~~~~~~~~
+
+A single flop that drives ``init_busy`` or ``resync_load`` to every unit would
+be the worst path of the block once wires are placed, so the units after the
+intake keep their own voted copies instead. The timer knows one cycle ahead
+that initialization ends, and the decoder and the watchdog decide a resync in
+phase 7, so each source also sends the value that its register takes in the
+next cycle. A copy is an ``msf_tmr_reg`` loaded with that early value in
+every cycle and placed beside its loads, so it holds exactly the value of
+the central signal in the same cycle, and every timing seen at the ports and
+registers is unchanged. The timer, the intake ports, the configuration unit
+and the I2C target still read the central signals.
+
+The voter and the collector go one step further and keep one copy per group
+of eight lanes, because one flop per unit would still drive every lane. The
+voter's group copy holds ``init_busy``, ``resync_load``, the sweep decision
+and the visit address, and the collector's holds ``resync_load``, the
+registered close and the bank of the offers. The voter decides in the cycle
+before whether the sweep may run in the next one (credit left, no stall, no
+initialization), so that a lane's operation kind depends only on its group
+copy and ``s_clu_valid``.
+
+=================  ====================================  ==========================================
+Unit               Copies of ``init_busy``               Copies of ``resync_load``
+=================  ====================================  ==========================================
+``msf_fcmd``       ``u_init_busy``                       none
+``msf_watchdog``   ``u_init_busy``                       ``u_resync_load``
+``msf_merge``      ``u_init_busy``                       ``u_resync_load``
+``msf_voter``      ``u_control``,                        ``u_control``,
+                   ``gen_group[g].u_lane_control``       ``gen_group[g].u_lane_control``
+``msf_hitbuf``     none                                  ``u_resync_load``
+``msf_collector``  none                                  ``u_resync_load``,
+                                                         ``gen_lane_group[g].u_lane_control``
+``msf_fitter``     none                                  ``u_resync_load``
+``msf_framer``     ``u_init_busy``                       ``u_resync_load``
+=================  ====================================  ==========================================
+
+In the unit sections below, ``init_busy`` and ``resync_load`` name the unit's
+own copy.
 
 Protection
 ----------
@@ -1354,3 +1424,10 @@ cycle (45 logic levels, +629 ps), and then the paths from the command
 decoder's resync action, which fans out to every unit. Placement, clock tree and routing have
 not been run (``make pnr`` does not exist yet), so wire delay and the
 buffering of these fan-outs are not in the figures.
+
+The RTL has since been changed so that ``init_busy`` and the resync reach
+the units through their own voted copies, and the voter's and the
+collector's lanes through one copy per group of eight lanes (Fan-out
+copies). The voter's lane operations, the lanes' visit address and the
+collector's close and offer bank follow the same pattern. That RTL has not
+been synthesized, so the figures above do not show the effect.

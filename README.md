@@ -150,8 +150,15 @@ reports them without failing. Nothing here fails CI.
   voted its close, bank, crossing and overflow registers, the voter began to
   repeat a dropped sweep and `ECC_UNCORRECTABLE` counted every scrub read.
   Those changes are not timed. Placement and routing (`make pnr`) have not
-  been run, so wire delay and the buffering of the large fan-outs of
-  `init_busy` and of the resync action to every unit are not in the figures.
+  been run, so wire delay is not in the figures.
+- The voted copies that carry `init_busy` and the resync to each unit and to
+  each group of eight voter and collector lanes have not been synthesized,
+  so their effect on the worst paths (`init_busy` to the voter's visit
+  address, the resync to every unit) was judged by reading the RTL only. The
+  timer, the intake ports, the configuration unit and the I2C target still
+  read the central `init_busy` and `resync_load`. The merge's cluster valid
+  bit, the offsets and the voter's open tags still reach every voter lane
+  from one register each.
 - Each voter lane carries its own copy of the operation's kind, bank, tag,
   layer, centroid and sweep address (about 3,072 flops in the large build),
   because each lane's stage parity covers its own copy. Sharing them was not
