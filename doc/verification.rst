@@ -395,7 +395,11 @@ count only those, and ``QUEUE_DROPS`` must stay at zero.
 Invariants. Two checkers run in every top-level test. The voting checker,
 bound to ``msf_tmr_reg``, requires that the output is the bitwise vote of the
 three copies, that ``mismatch`` is high exactly when the copies differ and
-that every difference is gone one cycle later. The epoch checker, bound in
+that every difference is gone one cycle later. The port checker, bound in
+``msf_top``, requires that every unit's copy of ``init_busy`` and
+``resync_load`` equals the timer's register and the OR of both resync
+sources in every cycle, and the voter and collector checkers require the
+same of the copies of each lane group. The epoch checker, bound in
 ``msf_top``, records the bank, epoch and epoch-start flag of every crossing
 from ``xing_bank``, ``xing_epoch`` and ``xing_epoch_first`` in its phase 1.
 It requires that these entries never change while the crossing is in flight,

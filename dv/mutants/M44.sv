@@ -9,6 +9,7 @@ module msf_m44_miter (
     input [`MSF_BCID_W-1:0] bcr_value,
     input                   bcr_load,
     input                   resync_load,
+    input                   resync_load_early,
     input [ `MSF_SEQ_W-1:0] closed_through,
     input                   slot_missing_valid,
     input [            7:0] watchdog_margin
@@ -26,6 +27,7 @@ module msf_m44_miter (
   wire [ BCID_W-1:0] bcid;
   wire [  BCR_W-1:0] bcr_count;
   wire               init_busy;
+  wire               init_busy_early;
   wire [  SEQ_W-1:0] first_live;
   wire [ HIST_W-1:0] history;
   wire [`MSF_VOTES_TIMER_W-1:0] timer_vote_mismatch;
@@ -34,8 +36,9 @@ module msf_m44_miter (
   wire               gate_resync_load;
   wire [`MSF_VOTES_WATCHDOG_W-1:0] gate_vote_mismatch;
 
-  // The timer drives both copies, as in the top level. Its resync input is
-  // left free, which also covers the watchdog's own resync fed back to it.
+  // The timer drives both copies, as in the top level. Its resync input and
+  // the resync announced to the watchdogs are left free, which also covers
+  // the watchdog's own resync fed back to it.
   msf_timer timer (
       .clk          (clk),
       .rst          (rst),
@@ -49,6 +52,7 @@ module msf_m44_miter (
       .bcid         (bcid),
       .bcr_count    (bcr_count),
       .init_busy    (init_busy),
+      .init_busy_early(init_busy_early),
       .first_live   (first_live),
       .history      (history),
       .vote_mismatch_count(timer_vote_mismatch)
@@ -61,12 +65,13 @@ module msf_m44_miter (
       .phase               (phase),
       .xing_start          (xing_start),
       .seq                 (seq),
-      .init_busy           (init_busy),
+      .init_busy_early     (init_busy_early),
       .closed_through      (closed_through),
       .slot_missing_valid  (slot_missing_valid),
-      .resync_load         (resync_load),
+      .resync_load_early   (resync_load_early),
       .watchdog_margin     (watchdog_margin),
       .watchdog_resync_load(gold_resync_load),
+      .watchdog_resync_early(),
       .vote_mismatch_count (gold_vote_mismatch)
   );
 
@@ -76,12 +81,13 @@ module msf_m44_miter (
       .phase               (phase),
       .xing_start          (xing_start),
       .seq                 (seq),
-      .init_busy           (init_busy),
+      .init_busy_early     (init_busy_early),
       .closed_through      (closed_through),
       .slot_missing_valid  (slot_missing_valid),
-      .resync_load         (resync_load),
+      .resync_load_early   (resync_load_early),
       .watchdog_margin     (watchdog_margin),
       .watchdog_resync_load(gate_resync_load),
+      .watchdog_resync_early(),
       .vote_mismatch_count (gate_vote_mismatch)
   );
 
@@ -108,8 +114,8 @@ module msf_m44_miter (
   end
 
   // Relate the register states for the induction. Every voted register
-  // matches, except the lag, which may differ only while the timer holds
-  // init_busy.
+  // matches, except the lag, which may differ only while the watchdog's copy
+  // of init_busy is high.
   always @* begin
     if (started_reg) begin
       assert (gold.closed_prev_reg == gate.closed_prev_reg);
@@ -118,7 +124,9 @@ module msf_m44_miter (
       assert (gold.stall_reg == gate.stall_reg);
       assert (gold.resync_reg == gate.resync_reg);
       assert (gold.vote_mismatch_count_reg == gate.vote_mismatch_count_reg);
-      assert (gold.lag_reg == gate.lag_reg || init_busy);
+      assert (gold.init_busy_reg == gate.init_busy_reg);
+      assert (gold.resync_load_reg == gate.resync_load_reg);
+      assert (gold.lag_reg == gate.lag_reg || gold.init_busy_reg);
     end
   end
 

@@ -186,9 +186,9 @@ reports them without failing. Nothing here fails CI.
   miters of the original and mutated module (`make mutants-prove`), not by
   eqy or mcy as the requirements name, because each rests on a register
   state that an eqy partition cuts at a matched register. M44 is equivalent
-  only with `msf_timer` driving `init_busy`, as in `msf_top`. At the
-  watchdog's own ports, with `init_busy` low after reset, the lag's reset
-  value is read. Neither miter injects upsets. M10 is the one waiver left.
+  only with `msf_timer` driving `init_busy_early`, as in `msf_top`. At the
+  watchdog's own ports, with `init_busy_early` low after reset, the lag's
+  reset value is read. Neither miter injects upsets. M10 is the one waiver left.
 - `scripts/mutants.py` keeps its copies and proofs under `build/` whatever
   `BUILD` is set to, so two planted-fault runs in one checkout with
   different `BUILD` folders share those copies.
