@@ -11,25 +11,25 @@ module msf_voter_checker #(
     input                        init_busy_early,
     input                        resync_load,
     input                        resync_load_early,
-    input [         BIN_W-1:0] visit_addr,
-    input [    NUM_GROUPS-1:0] group_op_init,
-    input [    NUM_GROUPS-1:0] group_op_vote,
-    input [    NUM_GROUPS-1:0] group_op_sweep,
-    input [    NUM_GROUPS-1:0] group_flush,
+    input [           BIN_W-1:0] visit_addr,
+    input [      NUM_GROUPS-1:0] group_op_init,
+    input [      NUM_GROUPS-1:0] group_op_vote,
+    input [      NUM_GROUPS-1:0] group_op_sweep,
+    input [      NUM_GROUPS-1:0] group_flush,
     input [NUM_GROUPS*BIN_W-1:0] group_visit_addr,
-    input [           7:0] seq,
-    input                  s_clu_valid,
-    input [           7:0] s_clu_seq,
-    input                  s_close_valid,
-    input [           7:0] s_close_seq,
-    input                  vote_stall,
-    input [NUM_SLOPES-1:0] m_offer_valid,
-    input [           7:0] m_offer_seq,
-    input                  m_close_valid,
-    input [           7:0] m_close_seq,
-    input [           6:0] credit,
-    input [           7:0] closed_through,
-    input                  op_sweep
+    input [                 7:0] seq,
+    input                        s_clu_valid,
+    input [                 7:0] s_clu_seq,
+    input                        s_close_valid,
+    input [                 7:0] s_close_seq,
+    input                        vote_stall,
+    input [      NUM_SLOPES-1:0] m_offer_valid,
+    input [                 7:0] m_offer_seq,
+    input                        m_close_valid,
+    input [                 7:0] m_close_seq,
+    input [                 6:0] credit,
+    input [                 7:0] closed_through,
+    input                        op_sweep
 );
 
   // Offers and closes leave four cycles after the merge output register
@@ -37,9 +37,9 @@ module msf_voter_checker #(
   localparam CREDIT_MAX = 64;
 
   reg     [LATENCY:1] clu_pipe_valid;
-  reg     [      7:0] clu_pipe_seq                              [   1:LATENCY];
+  reg     [      7:0] clu_pipe_seq                              [1:LATENCY];
   reg     [LATENCY:1] close_pipe_valid;
-  reg     [      7:0] close_pipe_seq                            [   1:LATENCY];
+  reg     [      7:0] close_pipe_seq                            [1:LATENCY];
   integer             stage;
 
   wire    [      7:0] clu_step = s_clu_seq - closed_through;
@@ -133,8 +133,9 @@ module msf_voter_checker #(
   assert property (@(posedge clk) disable iff (rst) 1'b1 |=> init_busy == $past(init_busy_early))
   else $error("voter: initialization copy differs from the timer");
 
-  assert property (@(posedge clk) disable iff (rst)
-      1'b1 |=> resync_load == $past(resync_load_early))
+  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> resync_load == $past(
+      resync_load_early
+  ))
   else $error("voter: resync copy differs from its sources");
 
   // The sweep decided a cycle ahead and the operations of every lane group
