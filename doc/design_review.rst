@@ -270,12 +270,14 @@ DR-26 was found by reading the voter RTL after the stage checks were added.
        into the entry of k - 1, so both are lost. A flipped overflow report
        flags another crossing.
      - serious
-     - The close, its crossing and the offer bank are registered once in the
-       collector, voted and used by every lane. The crossing of the snapshot
+     - The close, its crossing and the offer bank are registered in the
+       collector and voted, once for the snapshot and once for each group of
+       eight lanes, and every lane uses its group's copy. The crossing of the snapshot
        and of every registered engine level and the overflow report are
        voted.
-     - Collector unit test (one copy of the close bank flipped in the cycle
-       after a close, upsets in every voted register of the collector under
+     - Collector unit test (one copy of the close bank flipped in the central
+       register and in the first lane group's register in the cycle after a
+       close, upsets in every voted register of the collector under
        traffic) in both builds, and ``upsets``, which enrolls the new
        registers.
    * - DR-26

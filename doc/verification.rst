@@ -255,7 +255,8 @@ heads and two lane stage fields in one cycle
 A close marker dropped for bad parity, alone    ``marker_upsets``, both builds
 and two of one port four crossings apart
 A copy of the collector's close bank flipped    collector unit test, both builds
-in the cycle after a close, upsets in every
+in the central and a lane group's register in
+the cycle after a close, upsets in every
 voted register of the collector under traffic
 ==============================================  =====================================================
 
