@@ -255,7 +255,8 @@ heads and two lane stage fields in one cycle
 A close marker dropped for bad parity, alone    ``marker_upsets``, both builds
 and two of one port four crossings apart
 A copy of the collector's close bank flipped    collector unit test, both builds
-in the cycle after a close, upsets in every
+in the central and a lane group's register in
+the cycle after a close, upsets in every
 voted register of the collector under traffic
 ==============================================  =====================================================
 
@@ -395,7 +396,11 @@ count only those, and ``QUEUE_DROPS`` must stay at zero.
 Invariants. Two checkers run in every top-level test. The voting checker,
 bound to ``msf_tmr_reg``, requires that the output is the bitwise vote of the
 three copies, that ``mismatch`` is high exactly when the copies differ and
-that every difference is gone one cycle later. The epoch checker, bound in
+that every difference is gone one cycle later. The port checker, bound in
+``msf_top``, requires that every unit's copy of ``init_busy`` and
+``resync_load`` equals the timer's register and the OR of both resync
+sources in every cycle, and the voter and collector checkers require the
+same of the copies of each lane group. The epoch checker, bound in
 ``msf_top``, records the bank, epoch and epoch-start flag of every crossing
 from ``xing_bank``, ``xing_epoch`` and ``xing_epoch_first`` in its phase 1.
 It requires that these entries never change while the crossing is in flight,
