@@ -46,4 +46,9 @@ export SYNTH_MEMORY_MAX_BITS = 32768
 export CORE_UTILIZATION = 40
 export MACRO_PLACE_HALO = 2 2
 
+# Repair every failing endpoint. Hold is repaired against global-route
+# parasitics, so a 20 ps margin keeps it positive after extraction.
+export TNS_END_PERCENT = 100
+export HOLD_SLACK_MARGIN = 20
+
 export NUM_CORES ?= $(shell nproc)

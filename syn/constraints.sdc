@@ -6,8 +6,17 @@ set clk_port [get_ports clk]
 create_clock -name clk -period $clk_period $clk_port
 
 # Port budgets
+# The hit ports, fast commands, reset and strap pins come from logic in the
+# same clock on the front-end board. The maximum leaves 1,000 ps for its
+# clock-to-output and board wire, and the minimum of 100 ps is its fastest
+# clock-to-output, which the hold check must not rely on being larger.
 set input_max 1000
 set input_min 100
+
+# The link word, hit ready and calibration pulse are captured in the same
+# clock by the serializer and the front end. The maximum gives them 1,000 ps
+# of setup and wire, and the minimum of 0 ps takes their hold time as covered
+# by the shortest board wire.
 set output_max 1000
 set output_min 0
 set non_clock_inputs [all_inputs -no_clocks]
@@ -23,7 +32,8 @@ set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
 # The I2C clock and data pins are asynchronous to clk and only enter the
-# design through the msf_sync wrapper, so their paths are not timed.
+# design through the msf_sync wrapper, so their paths are not timed. They
+# keep the delays above so that every port has both values.
 set_false_path -from [get_ports {i2c_scl i2c_sda}]
 
 # The synchronous reset keeps the port budgets above. Its net is buffered
