@@ -8,10 +8,10 @@ MSF_RTL_DIR ?= build/synth/rtl
 export PLATFORM = asap7
 export DESIGN_NAME = msf_top
 export DESIGN_NICKNAME = msf_$(MSF_BUILD)
-export VERILOG_FILES = $(patsubst rtl/%,$(MSF_RTL_DIR)/%,$(shell grep -h '\.v$$' $(MSF_RTL_DIR)/msf_large.f))
+export VERILOG_FILES := $(patsubst rtl/%,$(MSF_RTL_DIR)/%,$(shell grep -h '\.v$$' $(MSF_RTL_DIR)/msf_large.f))
 export VERILOG_INCLUDE_DIRS = $(MSF_RTL_DIR)
 export VERILOG_DEFINES = -DMSF_ASAP7_MACROS
-export VERILOG_TOP_PARAMS = $(shell sed -n 's/^-G\([A-Z_]*\)=\([0-9]*\)$$/\1 \2/p' $(MSF_RTL_DIR)/msf_$(MSF_BUILD).f)
+export VERILOG_TOP_PARAMS := $(shell sed -n 's/^-G\([A-Z_]*\)=\([0-9]*\)$$/\1 \2/p' $(MSF_RTL_DIR)/msf_$(MSF_BUILD).f)
 export SDC_FILE = syn/constraints.sdc
 
 # Register file macros behind msf_ram_1r1w

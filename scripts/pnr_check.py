@@ -1,0 +1,170 @@
+#!/usr/bin/env python3
+"""Layout sign-off check of the flow's reports"""
+
+import argparse
+import re
+import sys
+from collections import Counter
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+
+
+def check_size(args):
+    """Fail when the synthesized design is above the cell limit."""
+    path = Path(args.work) / "reports" / "asap7" / args.design / "base" / "synth_stat.txt"
+    if not path.is_file():
+        print(f"pnr-check: FAIL missing {path}")
+        return 1
+    print(f"pnr-check: reading {path}")
+
+    # Sum the local cell counts of each unit instance
+    units = Counter()
+    total = None
+    module = None
+    hierarchy = False
+    for line in path.read_text(errors="replace").splitlines():
+        header = re.match(r"^=== (.+) ===$", line)
+        if header:
+            module = header.group(1)
+            hierarchy = module == "design hierarchy"
+            continue
+        count = re.match(r"^\s*(\d+)\s+\S+\s+cells$", line)
+        if count is None or module is None:
+            continue
+        if hierarchy:
+            total = int(count.group(1))
+        else:
+            path_name = module.split("$", 1)[1] if "$" in module else module
+            units[".".join(path_name.split(".")[:2])] += int(count.group(1))
+        module = None
+    if total is None:
+        print("pnr-check: FAIL no design hierarchy total in the synthesis statistics")
+        return 1
+
+    for unit, cells in units.most_common():
+        print(f"pnr-check: {cells:9d} cells in {unit}")
+    print(f"pnr-check: {total} cells after synthesis, limit {args.limit}")
+    if total > args.limit:
+        print(f"pnr-check: FAIL {total} cells is above the limit of {args.limit}")
+        return 1
+    print("pnr-check: size PASS")
+    return 0
+
+
+def check_signoff(args):
+    """Fail on a missing report, an unrouted net, a DRC violation or negative slack."""
+    work = Path(args.work)
+    logs = work / "logs" / "asap7" / args.design / "base"
+    reports = work / "reports" / "asap7" / args.design / "base"
+    failures = []
+
+    def fail(message):
+        print(f"pnr-check: FAIL {message}")
+        failures.append(message)
+
+    def read(path):
+        if not path.is_file():
+            fail(f"missing {path}")
+            return None
+        print(f"pnr-check: reading {path}")
+        return path.read_text(errors="replace")
+
+    # Read the layout report
+    text = read(Path(args.report))
+    sections = {}
+    if text is not None:
+        current = None
+        for line in text.splitlines():
+            if not line.strip():
+                current = None
+            elif current is None:
+                current = line
+                sections.setdefault(current, [])
+            else:
+                sections[current].append(line)
+        required = ["Cells", "Routing", "Timing", "Path details"]
+        required += [f"Worst {check} endpoints at {corner}" for corner in CORNERS for check in CHECKS]
+        for name in required:
+            if name not in sections:
+                fail(f"report section '{name}' missing")
+
+    # Print the cell figures
+    for line in sections.get("Cells", []):
+        print(f"pnr-check: {line}")
+
+    # Count unrouted nets
+    routing = "\n".join(sections.get("Routing", []))
+    match = re.search(r"^unrouted nets (\d+)$", routing, re.M)
+    if match is None:
+        fail("no unrouted net count in the report")
+    else:
+        print(f"pnr-check: {match.group(1)} unrouted nets")
+        if int(match.group(1)) != 0:
+            fail(f"{match.group(1)} nets unrouted")
+
+    # Read the slack of each corner and check
+    timing = {}
+    for line in sections.get("Timing", [])[1:]:
+        fields = line.split()
+        if len(fields) != 5 or fields[0] not in CORNERS or fields[1] not in CHECKS:
+            fail(f"timing line not understood: {line}")
+            continue
+        corner, check, worst, total, failing = fields
+        timing[(corner, check)] = (int(worst), int(total), int(failing))
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in timing:
+                fail(f"no {check} slack at {corner}")
+                continue
+            worst, total, failing = timing[(corner, check)]
+            print(f"pnr-check: {corner} {check} worst {worst} ps, total {total} ps, "
+                  f"{failing} endpoints failing")
+            if worst < 0 or total < 0 or failing:
+                fail(f"negative {check} slack at {corner}")
+
+    # Count the router's violations
+    route_log = read(logs / "5_2_route.log")
+    if route_log is not None:
+        counts = re.findall(r"Number of violations = (\d+)", route_log)
+        if not counts:
+            fail("no violation count in the detailed route log")
+        else:
+            print(f"pnr-check: {counts[-1]} violations after the last detailed route iteration")
+            if int(counts[-1]) != 0:
+                fail(f"{counts[-1]} detailed route violations")
+    drc = read(reports / "5_route_drc.rpt")
+    if drc is not None:
+        entries = len(re.findall(r"^\s*violation type", drc, re.M))
+        print(f"pnr-check: {entries} entries in the route DRC report")
+        if entries:
+            fail(f"{entries} entries in the route DRC report")
+
+    # The final report step must have finished
+    read(logs / "6_report.log")
+
+    if failures:
+        print(f"pnr-check: FAIL ({len(failures)} problems)")
+        return 1
+    print("pnr-check: PASS")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("step", choices=("size", "signoff"))
+    parser.add_argument("--work", required=True, help="flow work folder")
+    parser.add_argument("--design", required=True, help="design nickname")
+    parser.add_argument("--report", help="layout report of syn/pnr_report.tcl")
+    parser.add_argument("--limit", type=int, default=40000, help="most cells after synthesis")
+    args = parser.parse_args()
+    if args.step == "size":
+        return check_size(args)
+    if args.report is None:
+        parser.error("signoff needs --report")
+    return check_signoff(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
