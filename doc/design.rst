@@ -1352,5 +1352,45 @@ address (12 logic levels). Next comes a byte write to a table word, which
 decodes the addressed codeword, merges the byte and encodes it again in one
 cycle (45 logic levels, +629 ps), and then the paths from the command
 decoder's resync action, which fans out to every unit. Placement, clock tree and routing have
-not been run (``make pnr`` does not exist yet), so wire delay and the
-buffering of these fan-outs are not in the figures.
+not been run on any build, so wire delay and the buffering of these
+fan-outs are not in the figures.
+
+Reduced build for layout
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr`` takes the whole ``msf_top``, every unit present, at the
+reduced sizes of ``syn/msf_reduced.f`` (4 layers of 64 strips, 2 ports,
+4 slopes by 16 intercept bins, 2 segments, a 16-bit link word and 8
+hit-buffer slots per layer). Fewer strips do not elaborate, because the
+strip-mask word is selected by the strip bits above bit 4. No array passes
+4,096 bits at these sizes, so the RAM wrapper keeps each one in flops and
+no macro is placed.
+
+The flow synthesizes the build first and stops when the netlist has more
+than 40,000 cells, the flow's practical size on this PDK. The reduced build
+has 211,841 cells and 31,681 flops after synthesis (``make pnr-synth``), so
+it has not been placed or routed.
+
+==========================  ========
+Unit                        Cells
+==========================  ========
+``msf_config``              49,264
+``msf_voter``               46,051
+``msf_fitter``              37,371
+``msf_hitbuf``              29,016
+``msf_collector``           11,846
+``msf_intake_port`` (two)   17,000
+``msf_counters``            7,644
+``msf_framer``              6,408
+other units                 7,241
+total                       211,841
+==========================  ========
+
+The units that set the size hardly shrink with the build parameters. The
+fitter's multipliers follow the 40-bit coefficients. The coefficient table
+keeps 2 banks of 16 coefficient sets of 128 bits in flops, with a 32-way
+read multiplexer, and the hit buffer keeps 16 crossings of 4 layers of 8
+slots. Each voter lane (10,656 cells) holds its 16 accumulator words of 96
+bits in flops, beside its forwarding registers. The copies of the voted
+registers take 14,760 cells. A layout below the limit would have to be made
+unit by unit.

@@ -51,6 +51,7 @@ pnr-check:
 
 # Gate-level reset check of the synthesized netlist in Icarus
 GL_NETLIST ?= $(PNR_RESULTS)/1_2_yosys.v
+GL_DIR = $(BUILD)/gl
 GL_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_CELLS = $(wildcard $(GL_CELL_DIR)/*RVT*.v) $(GL_CELL_DIR)/empty.v
 IVERILOG ?= iverilog
@@ -60,12 +61,12 @@ VVP ?= vvp
 
 gl-reset:
 	@test -f "$(GL_NETLIST)" || { echo "gl-reset: FAIL netlist $(GL_NETLIST) not found, run make pnr-synth first"; exit 1; }
-	@mkdir -p $(PNR_DIR)/gl
+	@mkdir -p $(GL_DIR)
 	@echo "gl-reset: compiling $(GL_NETLIST) with the ASAP7 cell models"
-	@$(IVERILOG) -g2005 -s tb_reset -o $(PNR_DIR)/gl/reset.vvp syn/gl/tb_reset.v $(GL_NETLIST) $(GL_CELLS) \
-	  >$(PNR_DIR)/gl/reset_build.log 2>&1 || { grep -v 'sorry: ifnone\|Timing checks are not supported' \
-	  $(PNR_DIR)/gl/reset_build.log | tail -20; echo "gl-reset: FAIL compile"; exit 1; }
+	@$(IVERILOG) -g2005 -s tb_reset -o $(GL_DIR)/reset.vvp syn/gl/tb_reset.v $(GL_NETLIST) $(GL_CELLS) \
+	  >$(GL_DIR)/reset_build.log 2>&1 || { grep -v 'sorry: ifnone\|Timing checks are not supported' \
+	  $(GL_DIR)/reset_build.log | tail -20; echo "gl-reset: FAIL compile"; exit 1; }
 	@echo "gl-reset: running from unknown state"
-	@$(VVP) -n $(PNR_DIR)/gl/reset.vvp | tee $(PNR_DIR)/gl/reset.log
-	@grep -q '^PASS' $(PNR_DIR)/gl/reset.log || { echo "gl-reset: FAIL"; exit 1; }
+	@$(VVP) -n $(GL_DIR)/reset.vvp | tee $(GL_DIR)/reset.log
+	@grep -q '^PASS' $(GL_DIR)/reset.log || { echo "gl-reset: FAIL"; exit 1; }
 	@echo "gl-reset: PASS"

@@ -20,16 +20,29 @@ crossings after the crossing the hits belong to. Everything runs in one
 
 ## Builds
 
-| Parameter | Large | Small |
-| --- | --- | --- |
-| Layers x strips | 8 x 512 | 4 x 256 |
-| Hit ports | 4 | 2 |
-| Hough cells (slope x intercept) | 64 x 128 | 32 x 64 |
-| Segments per frame | 4 | 2 |
-| Link word | 32 bits | 16 bits |
+| Parameter | Large | Small | Reduced (layout only) |
+| --- | --- | --- | --- |
+| Layers x strips | 8 x 512 | 4 x 256 | 4 x 64 |
+| Hit ports | 4 | 2 | 2 |
+| Hough cells (slope x intercept) | 64 x 128 | 32 x 64 | 4 x 16 |
+| Segments per frame | 4 | 2 | 2 |
+| Link word | 32 bits | 16 bits | 16 bits |
+| Hit-buffer slots per layer | 8 | 12 | 8 |
 
 `rtl/msf_large.f` and `rtl/msf_small.f` list the sources of each build. The
-top level is `msf_top`. The specification is in `doc/interface.rst`, the
+top level is `msf_top`.
+
+Both builds are synthesized and timed (`make synth`) but not laid out,
+because the large build is about a million cells and the OpenROAD flow is
+practical only below about 40,000. `make pnr` takes the whole `msf_top`,
+every unit present, at the reduced sizes of `syn/msf_reduced.f`. The RTL
+needs at least 64 strips (two 32-bit strip-mask words per layer), and an
+intercept bin is four strips wide, so 64 strips give 16 bins. At these
+sizes no array passes the 4,096 bits at which the RAM wrapper maps to the
+register-file macros (an accumulator lane holds 16 words of 96 bits and the
+coefficient table exactly 32 words of 128 bits), so every array stays in
+flops. Even so the reduced build synthesizes to 211,841 cells, and `make
+pnr` stops at its size check (see Known issues). The specification is in `doc/interface.rst`, the
 design in `doc/design.rst`, the verification plan in `doc/verification.rst`
 and the design review findings in `doc/design_review.rst`.
 
@@ -58,6 +71,20 @@ part of `.ci/run`. `make synth` synthesizes the large
 build on ASAP7 through the OpenROAD flow (`FLOW_HOME` must point at it) and writes per-unit cells, flops, macros and
 the worst setup paths to `build/synth/report.txt`, and `make synth-small` does
 the same for the small build.
+
+Layout and gate-level runs are outside `.ci/run` too.
+
+| Target | What it does |
+| --- | --- |
+| `make pnr-synth` | synthesizes the reduced build through the flow (`build/pnr/flow`) |
+| `make pnr` | `make pnr-synth`, then fails if the design is above 40,000 cells, then places, routes and times it at the WC and BC corners and runs the sign-off check |
+| `make pnr-check` | the sign-off check alone on the last layout: every report and section present, no unrouted net, no router DRC violation, no negative setup or hold slack at either corner |
+| `make gl-reset` | Icarus simulation of the synthesized netlist of the reduced build with the ASAP7 cell models, from unknown state through reset, checking that `s_hit_ready`, `m_link_data`, `i2c_sda_oe` and `cal_pulse` are known in each of the 2,000 cycles after reset |
+
+`syn/config.mk` and `syn/constraints.sdc` serve both `make synth` and
+`make pnr`. The SDC gives every port a minimum and a maximum delay and
+states its reasons. The one exception is the false path from the
+asynchronous I2C pins, which enter through the synchronizer wrapper.
 
 ## Features
 
