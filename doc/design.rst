@@ -1355,6 +1355,28 @@ decoder's resync action, which fans out to every unit. Placement, clock tree and
 not been run on any build, so wire delay and the buffering of these
 fan-outs are not in the figures.
 
+Port constraints
+~~~~~~~~~~~~~~~~
+
+``syn/constraints.sdc`` serves ``make synth`` and ``make pnr``. Every port
+has a minimum and a maximum delay against ``clk``.
+
+==================================================  =========  =========  ==============================================
+Ports                                               Maximum    Minimum    Reason
+==================================================  =========  =========  ==============================================
+``s_hit_*``, ``s_fcmd_*``, ``rst``, ``i2c_addr``    1,000 ps   100 ps     driven by front-end logic in the same clock
+``i2c_scl``, ``i2c_sda``                            1,000 ps   100 ps     false path, asynchronous through ``msf_sync``
+``m_link_data``, ``s_hit_ready``, ``cal_pulse``     1,000 ps   0 ps       captured by the serializer and front end in
+                                                                          the same clock
+``i2c_sda_oe``                                      1,000 ps   0 ps       timed like the other outputs, although the
+                                                                          I2C controller samples it asynchronously
+==================================================  =========  =========  ==============================================
+
+The 100 ps input minimum stands for the fastest clock-to-output of the
+driving logic, so hold at the inputs never relies on a slower one. Inputs
+are driven by a ``BUFx2`` and outputs load four buffer inputs. The false
+path from the I2C pins is the only timing exception.
+
 Reduced build for layout
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -13,7 +13,7 @@ PNR_RESULTS = $(PNR_DIR)/flow/results/asap7/msf_$(PNR_BUILD)/base
 PNR_SIGNOFF = $(PYTHON) scripts/pnr_check.py signoff --work $(PNR_DIR)/flow --design msf_$(PNR_BUILD) \
               --report $(PNR_DIR)/report.txt
 
-.PHONY: pnr pnr-synth pnr-check
+.PHONY: pnr pnr-synth pnr-synth-report pnr-check
 
 # Synthesize the reduced build through the flow
 pnr-synth:
@@ -32,6 +32,14 @@ pnr-synth:
 	@$(PNR_FLOW) synth >$(PNR_DIR)/flow.log 2>&1 || { \
 	  tail -30 $(PNR_DIR)/flow.log; echo "pnr: FAIL synthesis"; exit 1; }
 	@echo "pnr: synthesized in $$(( $$(date +%s) - $$(cat $(PNR_DIR)/start_time.txt) )) s"
+
+# Time the synthesized reduced build at WC before placement
+pnr-synth-report:
+	@echo "pnr: timing the synthesized netlist"
+	@MSF_REPORT=$(PNR_DIR)/synth_report.txt $(PNR_FLOW) run RUN_SCRIPT=syn/report.tcl \
+	  >$(PNR_DIR)/synth_timing.log 2>&1 || { tail -30 $(PNR_DIR)/synth_timing.log; echo "pnr: FAIL synthesis timing"; exit 1; }
+	@sed -n '/^Setup at/,/endpoints failing/p' $(PNR_DIR)/synth_report.txt
+	@echo "pnr: report in $(PNR_DIR)/synth_report.txt"
 
 # Place, route and sign off the reduced build
 pnr: pnr-synth

@@ -77,6 +77,7 @@ Layout and gate-level runs are outside `.ci/run` too.
 | Target | What it does |
 | --- | --- |
 | `make pnr-synth` | synthesizes the reduced build through the flow (`build/pnr/flow`) |
+| `make pnr-synth-report` | per-unit cells, flops and macros and the worst setup paths of the last `make pnr-synth` at WC before placement, in `build/pnr/synth_report.txt` |
 | `make pnr` | `make pnr-synth`, then fails if the design is above 40,000 cells, then places, routes and times it at the WC and BC corners and runs the sign-off check |
 | `make pnr-check` | the sign-off check alone on the last layout: every report and section present, no unrouted net, no router DRC violation, no negative setup or hold slack at either corner |
 | `make gl-reset` | Icarus simulation of the synthesized netlist of the reduced build with the ASAP7 cell models, from unknown state through reset, checking that `s_hit_ready`, `m_link_data`, `i2c_sda_oe` and `cal_pulse` are known in each of the 2,000 cycles after reset |
@@ -145,6 +146,9 @@ Figures come from the make targets named in each row, on the builds named.
 | Frames against the reference model | bit for bit | every frame of every top-level run in `make test` matches | `make test` |
 | Formal proofs | the four invariants at 4 slopes by 8 intercepts | voted register corrects one upset copy in a cycle, unbounded (widths 1, 8, 13); one whole frame per crossing slot with its crossing's segment count, bounded to 28 cycles (small build); every Hough cell read equals the accepted votes of its crossing, bounded to 16 cycles from reset for each of 4 lanes (8 bins) and to 5 cycles from a free state for lane 0; no proof of the epoch invariant; 98 s with `JOBS=2` | `make formal` |
 | Synthesis, large build (RTL with the intake hit fields voted and the merge's close rule, before the per-register vote counts and the collector and voter changes) | 360 MHz on ASAP7 | 1,081,229 cells, 116,782 flops, 136 macros, worst setup slack +552 ps at the slow corner before placement, 0 of 127,308 endpoints failing, three flops for each of 2,702 voted bits in 224 voted registers | `make synth` |
+| Layout, reduced build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 360 MHz, with minimum and maximum delays on every port | not laid out: 211,841 cells and 31,681 flops after synthesis, above the 40,000-cell limit, so the run stops at its size check (fails) | `make pnr` |
+| Gate-level reset, reduced build | synthesized netlist, started from X in Icarus, leaves reset with every control output known | `s_hit_ready`, `m_link_data`, `i2c_sda_oe` and `cal_pulse` known in all 2,000 cycles after 8 cycles of reset | `make gl-reset` |
+| Gate-level top-level test | synthesized netlist passes one top-level test against the reference model | not built (see known issues) | none |
 The loss and efficiency measures are defined in `doc/verification.rst`.
 Because `make loss` stops at the failed simulation of the small build, the
 reference model's figures for that run (late hits, frames and fit) were
@@ -176,9 +180,33 @@ reports them without failing. Nothing here fails CI.
   the RTL before every unit counted its corrected registers, the collector
   voted its close, bank, crossing and overflow registers, the voter began to
   repeat a dropped sweep and `ECC_UNCORRECTABLE` counted every scrub read.
-  Those changes are not timed. Placement and routing (`make pnr`) have not
-  been run, so wire delay and the buffering of the large fan-outs of
-  `init_busy` and of the resync action to every unit are not in the figures.
+  Those changes are not timed. No build has been placed or routed, so wire
+  delay and the buffering of the large fan-outs of `init_busy` and of the
+  resync action to every unit are not in the figures.
+- `make pnr` fails at its size check. The whole `msf_top` at the reduced
+  sizes of `syn/msf_reduced.f`, the smallest that the RTL elaborates,
+  synthesizes to 211,841 cells, about five times the flow's practical
+  40,000. The configuration unit (49,264 cells, 23,359 of them in the
+  coefficient table held in flops), the voter (46,051), the fitter (37,371)
+  and the hit buffer (29,016) hardly shrink with the build parameters. No
+  routing, DRC or slack at WC and BC has been measured, and no failing path
+  of a layout is known. A layout below the limit would have to be made unit
+  by unit, which `make pnr` does not do.
+- The gate-level top-level test has not been built. `dv/tb/tb_top.sv` loads
+  the tables and voted registers by hierarchical deposit, reads the
+  counters from inside `msf_top`, forces configuration signals and binds
+  `msf_top_checker` to an internal signal, and `msf_upset` reaches into
+  every unit, none of which exists in a flat netlist. Below the small
+  build's sizes `msf_framer` also lays out the 16-bit frame with its fields
+  shifted down by the width that the narrower segments free, so word 0
+  does not carry the header bit and the receiver model rejects every data
+  frame of the reduced build. Verilator `-Wall` flags the same assignment
+  (`WIDTHEXPAND` in `msf_framer.v`) at these sizes.
+- `make gl-reset` holds reset for 8 cycles and checks the outputs for 2,000
+  cycles, which covers the table initialization and the first frames after
+  it. It drives the hit, command and I2C inputs to fixed idle values, so it
+  shows that reset clears every path to the outputs, not that traffic keeps
+  them known. The cell models run as zero-delay logic.
 - Each voter lane carries its own copy of the operation's kind, bank, tag,
   layer, centroid and sweep address (about 3,072 flops in the large build),
   because each lane's stage parity covers its own copy. Sharing them was not
@@ -266,8 +294,7 @@ reports them without failing. Nothing here fails CI.
   as reached. Only the checkers' three `cover property` statements are.
 - Verilator counts lines on procedural statements only, so a continuous
   assignment is measured by the branches of its conditional operators alone.
-- `make coverage` is not run by `.ci/run`, because it takes over three hours,
-  and `make pnr` has not been run.
+- `make coverage` is not run by `.ci/run`, because it takes over three hours.
 - The formal proofs of the framer (28 cycles) and of the Hough cells (16
   cycles from reset, one lane a task, and 5 cycles from a free state) are
   bounded. The cell proof runs without resync,
