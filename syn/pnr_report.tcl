@@ -82,7 +82,7 @@ foreach corner $corners {
     dict set timing $corner $min_max worst [ps [sta::worst_slack -$min_max -corner $corner]]
     dict set timing $corner $min_max total [ps [sta::total_negative_slack -$min_max -corner $corner]]
     set path_ends [find_timing_paths -path_delay $min_max -corner $corner \
-      -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
+      -group_path_count 1000000 -endpoint_path_count 1 -slack_max -0.001]
     dict set timing $corner $min_max failing [llength $path_ends]
   }
 }
@@ -107,7 +107,8 @@ proc path_summary { path_end } {
 puts "report: writing $report_path"
 set report [open $report_path.tmp w]
 puts $report "Medway-SF layout report"
-puts $report "design $::env(DESIGN_NICKNAME), clock clk at [ps [get_property [get_clocks clk] period]] ps"
+set clock [lindex [all_clocks] 0]
+puts $report "design $::env(DESIGN_NICKNAME), clock [get_name $clock] at [ps [get_property $clock period]] ps"
 puts $report ""
 
 puts $report "Cells"
