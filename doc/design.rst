@@ -1416,3 +1416,9 @@ slots. Each voter lane (10,656 cells) holds its 16 accumulator words of 96
 bits in flops, beside its forwarding registers. The copies of the voted
 registers take 14,760 cells. A layout below the limit would have to be made
 unit by unit.
+
+Before placement the reduced build has a worst setup slack of +890 ps at
+the slow corner, with none of its 31,613 endpoints failing (``make
+pnr-synth-report``). The worst paths run from the voted epoch register of
+the configuration unit through parity trees of the SECDED logic into the
+strip-mask words of the tables (39 logic levels).
