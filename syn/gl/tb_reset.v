@@ -48,8 +48,9 @@ module tb_reset #(
     begin
       if (^{s_hit_ready, m_link_data, i2c_sda_oe, cal_pulse} === 1'bx) begin
         if (unknown_cycles < 10) begin
-          $display("gl-reset: cycle %0d unknown s_hit_ready %b m_link_data %b i2c_sda_oe %b cal_pulse %b",
-                   cycle, s_hit_ready, m_link_data, i2c_sda_oe, cal_pulse);
+          $display(
+              "gl-reset: cycle %0d unknown s_hit_ready %b m_link_data %b i2c_sda_oe %b cal_pulse %b",
+              cycle, s_hit_ready, m_link_data, i2c_sda_oe, cal_pulse);
         end
         if (unknown_cycles == 0) first_unknown = cycle;
         unknown_cycles = unknown_cycles + 1;
