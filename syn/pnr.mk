@@ -49,7 +49,7 @@ pnr: pnr-synth
 	  tail -30 $(PNR_DIR)/flow.log; echo "pnr: FAIL flow"; exit 1; }
 	@echo "pnr: flow finished in $$(( $$(date +%s) - $$(cat $(PNR_DIR)/start_time.txt) )) s"
 	@echo "pnr: timing both corners"
-	@$(PNR_FLOW) run RUN_SCRIPT=syn/pnr_report.tcl MSF_REPORT=$(PNR_DIR)/report.txt \
+	@MSF_REPORT=$(PNR_DIR)/report.txt $(PNR_FLOW) run RUN_SCRIPT=syn/pnr_report.tcl \
 	  >$(PNR_DIR)/report.log 2>&1 || { tail -30 $(PNR_DIR)/report.log; echo "pnr: FAIL timing report"; exit 1; }
 	$(PNR_SIGNOFF)
 
