@@ -30,10 +30,12 @@ crossings after the crossing the hits belong to. Everything runs in one
 | Hit-buffer slots per layer | 8 | 12 | 8 |
 
 `rtl/msf_large.f` and `rtl/msf_small.f` list the sources of each build. The
-top level is `msf_top`.
+top level is `msf_top`. The specification is in `doc/interface.rst`, the
+design in `doc/design.rst`, the verification plan in `doc/verification.rst`
+and the design review findings in `doc/design_review.rst`.
 
-Both builds are synthesized and timed (`make synth`) but not laid out,
-because the large build is about a million cells and the OpenROAD flow is
+The two shipped builds are synthesized and timed (`make synth`, `make
+synth-small`) but not laid out, because the large build is about a million cells and the OpenROAD flow is
 practical only below about 40,000. `make pnr` takes the whole `msf_top`,
 every unit present, at the reduced sizes of `syn/msf_reduced.f`. The RTL
 needs at least 64 strips (two 32-bit strip-mask words per layer), and an
@@ -42,9 +44,7 @@ sizes no array passes the 4,096 bits at which the RAM wrapper maps to the
 register-file macros (an accumulator lane holds 16 words of 96 bits and the
 coefficient table exactly 32 words of 128 bits), so every array stays in
 flops. Even so the reduced build synthesizes to 211,841 cells, and `make
-pnr` stops at its size check (see Known issues). The specification is in `doc/interface.rst`, the
-design in `doc/design.rst`, the verification plan in `doc/verification.rst`
-and the design review findings in `doc/design_review.rst`.
+pnr` stops at its size check (see Known issues).
 
 ## Use
 
@@ -148,7 +148,7 @@ Figures come from the make targets named in each row, on the builds named.
 | Synthesis, large build (RTL with the intake hit fields voted and the merge's close rule, before the per-register vote counts and the collector and voter changes) | 360 MHz on ASAP7 | 1,081,229 cells, 116,782 flops, 136 macros, worst setup slack +552 ps at the slow corner before placement, 0 of 127,308 endpoints failing, three flops for each of 2,702 voted bits in 224 voted registers | `make synth` |
 | Synthesis, reduced build | 360 MHz on ASAP7 | 211,841 cells, 31,681 flops, no macro, worst setup slack +890 ps at the slow corner before placement, 0 of 31,613 endpoints failing, three flops for each of 2,311 voted bits in 156 voted registers, 24 minutes with 4 cores | `make pnr-synth`, `make pnr-synth-report` |
 | Layout, reduced build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 360 MHz, with minimum and maximum delays on every port | not laid out: 211,841 cells and 31,681 flops after synthesis, above the 40,000-cell limit, so the run stops at its size check (fails) | `make pnr` |
-| Gate-level reset, reduced build | synthesized netlist, started from X in Icarus, leaves reset with every control output known | `s_hit_ready`, `m_link_data`, `i2c_sda_oe` and `cal_pulse` known in all 2,000 cycles after 8 cycles of reset | `make gl-reset` |
+| Gate-level reset, reduced build | synthesized netlist, started from X in Icarus, leaves reset with every control output known | netlist of `make pnr-synth`: `s_hit_ready`, `m_link_data`, `i2c_sda_oe` and `cal_pulse` known in all 2,000 cycles after 8 cycles of reset | `make gl-reset` |
 | Gate-level top-level test | synthesized netlist passes one top-level test against the reference model | not built (see known issues) | none |
 The loss and efficiency measures are defined in `doc/verification.rst`.
 Because `make loss` stops at the failed simulation of the small build, the
@@ -206,8 +206,8 @@ reports them without failing. Nothing here fails CI.
 - `make gl-reset` holds reset for 8 cycles and checks the outputs for 2,000
   cycles, which covers the table initialization and the first frames after
   it. It drives the hit, command and I2C inputs to fixed idle values, so it
-  shows that reset clears every path to the outputs, not that traffic keeps
-  them known. The cell models run as zero-delay logic.
+  shows the outputs known after reset with idle inputs, not under traffic.
+  The cell models run as zero-delay logic.
 - Each voter lane carries its own copy of the operation's kind, bank, tag,
   layer, centroid and sweep address (about 3,072 flops in the large build),
   because each lane's stage parity covers its own copy. Sharing them was not
