@@ -1364,7 +1364,8 @@ has a minimum and a maximum delay against ``clk``.
 ==================================================  =========  =========  ==============================================
 Ports                                               Maximum    Minimum    Reason
 ==================================================  =========  =========  ==============================================
-``s_hit_*``, ``s_fcmd_*``, ``rst``, ``i2c_addr``    1,000 ps   100 ps     driven by front-end logic in the same clock
+``s_hit_*``, ``s_fcmd_*``, ``rst``                  1,000 ps   100 ps     driven by front-end logic in the same clock
+``i2c_addr``                                        1,000 ps   100 ps     static straps read through ``msf_sync``
 ``i2c_scl``, ``i2c_sda``                            1,000 ps   100 ps     false path, asynchronous through ``msf_sync``
 ``m_link_data``, ``s_hit_ready``, ``cal_pulse``     1,000 ps   0 ps       captured by the serializer and front end in
                                                                           the same clock

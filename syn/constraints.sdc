@@ -6,10 +6,11 @@ set clk_port [get_ports clk]
 create_clock -name clk -period $clk_period $clk_port
 
 # Port budgets
-# The hit ports, fast commands, reset and strap pins come from logic in the
-# same clock on the front-end board. The maximum leaves 1,000 ps for its
-# clock-to-output and board wire, and the minimum of 100 ps is its fastest
-# clock-to-output, which the hold check must not rely on being larger.
+# The hit ports, fast commands and reset come from logic in the same clock
+# on the front-end board. The maximum leaves 1,000 ps for its clock-to-output
+# and board wire, and the minimum of 100 ps is its fastest clock-to-output,
+# which the hold check must not rely on being larger. The I2C address straps
+# are static and pass a synchronizer, and take the same budgets.
 set input_max 1000
 set input_min 100
 
