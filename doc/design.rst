@@ -1475,8 +1475,8 @@ address (12 logic levels). Next comes a byte write to a table word, which
 decodes the addressed codeword, merges the byte and encodes it again in one
 cycle (45 logic levels, +629 ps), and then the paths from the command
 decoder's resync action, which fans out to every unit. Placement, clock tree and routing have
-not been run (``make pnr`` does not exist yet), so wire delay and the
-buffering of these fan-outs are not in the figures.
+not been run on any build, so wire delay and the buffering of these
+fan-outs are not in the figures.
 
 The RTL has since been changed so that ``init_busy`` and the resync reach
 the units through their own voted copies, and the voter's and the
@@ -1484,3 +1484,72 @@ collector's lanes through one copy per group of eight lanes (Fan-out
 copies). The voter's lane operations, the lanes' visit address and the
 collector's close and offer bank follow the same pattern. That RTL has not
 been synthesized, so the figures above do not show the effect.
+
+Port constraints
+~~~~~~~~~~~~~~~~
+
+``syn/constraints.sdc`` serves ``make synth`` and ``make pnr``. Every port
+has a minimum and a maximum delay against ``clk``.
+
+==================================================  =========  =========  ==============================================
+Ports                                               Maximum    Minimum    Reason
+==================================================  =========  =========  ==============================================
+``s_hit_*``, ``s_fcmd_*``, ``rst``                  1,000 ps   100 ps     driven by front-end logic in the same clock
+``i2c_addr``                                        1,000 ps   100 ps     static straps read through ``msf_sync``
+``i2c_scl``, ``i2c_sda``                            1,000 ps   100 ps     false path, asynchronous through ``msf_sync``
+``m_link_data``, ``s_hit_ready``, ``cal_pulse``     1,000 ps   0 ps       captured by the serializer and front end in
+                                                                          the same clock
+``i2c_sda_oe``                                      1,000 ps   0 ps       timed like the other outputs, although the
+                                                                          I2C controller samples it asynchronously
+==================================================  =========  =========  ==============================================
+
+The 100 ps input minimum stands for the fastest clock-to-output of the
+driving logic, so hold at the inputs never relies on a slower one. Inputs
+are driven by a ``BUFx2`` and outputs load four buffer inputs. The false
+path from the I2C pins is the only timing exception.
+
+Reduced build for layout
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr`` takes the whole ``msf_top``, every unit present, at the
+reduced sizes of ``syn/msf_reduced.f`` (4 layers of 64 strips, 2 ports,
+4 slopes by 16 intercept bins, 2 segments, a 16-bit link word and 8
+hit-buffer slots per layer). Fewer strips do not elaborate, because the
+strip-mask word is selected by the strip bits above bit 4. No array passes
+4,096 bits at these sizes, so the RAM wrapper keeps each one in flops and
+no macro is placed.
+
+The flow synthesizes the build first and stops when the netlist has more
+than 40,000 cells, the flow's practical size on this PDK. The reduced build
+has 211,841 cells and 31,681 flops after synthesis (``make pnr-synth``), so
+it has not been placed or routed.
+
+==========================  ========
+Unit                        Cells
+==========================  ========
+``msf_config``              49,264
+``msf_voter``               46,051
+``msf_fitter``              37,371
+``msf_hitbuf``              29,016
+``msf_collector``           11,846
+``msf_intake_port`` (two)   17,000
+``msf_counters``            7,644
+``msf_framer``              6,408
+other units                 7,241
+total                       211,841
+==========================  ========
+
+The units that set the size hardly shrink with the build parameters. The
+fitter's multipliers follow the 40-bit coefficients. The coefficient table
+keeps 2 banks of 16 coefficient sets of 128 bits in flops, with a 32-way
+read multiplexer, and the hit buffer keeps 16 crossings of 4 layers of 8
+slots. Each voter lane (10,656 cells) holds its 16 accumulator words of 96
+bits in flops, beside its forwarding registers. The copies of the voted
+registers take 14,760 cells. A layout below the limit would have to be made
+unit by unit.
+
+Before placement the reduced build has a worst setup slack of +890 ps at
+the slow corner, with none of its 31,613 endpoints failing (``make
+pnr-synth-report``). The worst paths run from the voted epoch register of
+the configuration unit through parity trees of the SECDED logic into the
+strip-mask words of the tables (39 logic levels).
