@@ -112,6 +112,8 @@ Signal                   Dir  W     Meaning
 ``bcid``                 out  12    BCID of the current crossing
 ``bcr_count``            out  3     BCR count of the current crossing
 ``init_busy``            out  1     high in crossings 0 to 63 after reset
+``init_busy_early``      out  1     the value ``init_busy`` takes in the next cycle,
+                                    for the units' own copies
 ``first_live``           out  8     first crossing whose hits count (64 after reset)
 ``history``              out  128   entry i (``[16*i +: 16]``) is crossing seq - i:
                                     ``{live, bcr_count[2:0], bcid[11:0]}``, live
@@ -190,9 +192,29 @@ even-strip word and 4 bits in the odd-strip word of the same index, so a mask
 byte write or read touches both tables, and a register read interleaves the two
 nibbles.
 
-A byte write to a mask word or an offset decodes the stored words, merges the
-byte and writes the encoded result in the same cycle. A register read decodes
-the words it reads.
+A byte write to a mask word or an offset takes two cycles. In its commit cycle
+the stored words are decoded and the byte is merged into them, and the merged
+words, their index and a valid bit are held in a voted pending register
+(``u_mask_pending``, ``u_offset_pending``). In the next cycle they are encoded
+and written. The bank is chosen in the commit cycle, so the epoch rules of the
+register map are unchanged. The hazards of the cycle between the two halves
+are handled as follows.
+
+* A register read or a second byte write of the same word in that cycle takes
+  the pending word instead of the stored one, so back-to-back writes of one
+  word keep both bytes.
+* The scrub does not read in the cycle of the second half, and a scrub
+  write-back that meets it is dropped and the word is read again.
+* The bank copy cannot meet the second half, because a shadow write is held
+  while the drain runs and the copy starts only when the drain ends.
+* No datapath read sees the old word. The second half lands in the shadow
+  bank, or, for a write committed in phase 8 of crossing S - 1, in the new
+  live bank in phase 0 of S. The intake reads the mask of crossing S from
+  phase 2 on and the voter reads offsets later still.
+
+The checkers assert the first three, and that the second half lands in the
+shadow bank or in the first cycle of a drain. The read timing of the intake and
+the voter is not asserted here. A register read decodes the words it reads.
 
 =========================  ===  =====================  ==============================================
 Signal                     Dir  W                      Meaning
@@ -547,6 +569,8 @@ Instance (under ``msf_top``)           Width     Fields
                                                  valid, close crossing, queue drop valid,
                                                  queue drop crossing, forced close, parity
                                                  drop count (3)
+``u_merge.u_init_busy``                1         copy of ``init_busy``, reset to 1
+``u_merge.u_resync_load``              1         copy of ``resync_load``
 =====================================  ========  ==============================================
 
 The entry parity of the queue head is checked here and belongs to the port
@@ -562,7 +586,7 @@ Signal                   Dir  W               Meaning
 ``phase``                in   4
 ``seq``                  in   8
 ``first_live``           in   8
-``init_busy``            in   1
+``init_busy_early``      in   1
 ``vote_stall``           in   1               from the voter
 ``m_clu_valid``          out  1               cluster
 ``m_clu_seq``            out  8
@@ -576,7 +600,7 @@ Signal                   Dir  W               Meaning
 ``queue_drop_seq``       out  8
 ``forced_close_valid``   out  1
 ``parity_drop_count``    out  3               entries dropped on a parity error
-``resync_load``          in   1               phase 8 of R - 1
+``resync_load_early``    in   1               phase 7 of R - 1
 ``vote_mismatch_count``  out  3               register, voted registers corrected, to
                                               ``VOTES_MERGE``
 =======================  ===  ==============  ==========================================
@@ -691,6 +715,11 @@ Instance (under ``msf_top``)                   Width     Fields, from the most s
                                                          stages in any lane, sweeps issued four to
                                                          one cycles before
 ``u_voter.gen_lane[s].u_lane.u_offer_valid``   1         offer valid of lane s
+``u_voter.u_control``                          3         ``init_busy``, ``resync_load``, sweep
+                                                         allowed in this cycle, reset to 100
+``u_voter.gen_group[g].u_lane_control``        10 (9)    the three bits of ``u_control`` and the
+                                                         visit address for lanes 8g to 8g + 7,
+                                                         reset to 100 and address 0
 =============================================  ========  ==========================================
 
 In each lane every pipeline stage has one parity bit over its crossing, bank,
@@ -736,7 +765,7 @@ offers of the cluster it came with.
 =======================  ===  ==============  ==========================================
 Signal                   Dir  W               Meaning
 =======================  ===  ==============  ==========================================
-``init_busy``            in   1
+``init_busy_early``      in   1
 ``first_live``           in   8
 ``s_clu_*``              in   —               merge output
 ``s_close_valid``        in   1
@@ -761,7 +790,7 @@ Signal                   Dir  W               Meaning
 ``table_err_seq``        out  8               crossing of that cluster
 ``table_err_count``      out  10              register, lanes whose offset had a double
                                               error, to ``ECC_UNCORRECTABLE``
-``resync_load``          in   1               phase 8 of R - 1
+``resync_load_early``    in   1               phase 7 of R - 1
 ``seq``                  in   8               timer
 ``vote_mismatch_count``  out  10              register, voted registers corrected, to
                                               ``VOTES_VOTER``
@@ -787,6 +816,7 @@ is voted, because its crossing chooses the frame that is flagged.
 Instance (under ``msf_top``)  Width  Fields, from the most significant end
 ============================  =====  ==========================================
 ``u_hitbuf.u_overflow``       9      ``ovf_valid``, ``ovf_seq``
+``u_hitbuf.u_resync_load``    1      copy of ``resync_load``
 ============================  =====  ==========================================
 
 The fill counts (``u_hitbuf.g_layer[l].fill_reg``) and the centroids
@@ -795,7 +825,7 @@ The fill counts (``u_hitbuf.g_layer[l].fill_reg``) and the centroids
 =======================  ===  ======================  ==================================
 Signal                   Dir  W                       Meaning
 =======================  ===  ======================  ==================================
-``resync_load``          in   1                       phase 8 of R - 1
+``resync_load_early``    in   1                       phase 7 of R - 1
 ``xing_start``, ``seq``  in   1, 8
 ``s_clu_*``              in   —                       merge output (valid, seq, layer,
                                                       centroid)
@@ -826,10 +856,12 @@ the valid bit of every engine stage and forgets every result buffer entry.
 Results of crossings before R are therefore never returned, and no overflow
 of a discarded crossing is reported.
 
-The close, its crossing and the bank of the offers are registered once in the
-collector, voted and fanned out to every lane. No lane holds a bank number of
-its own, because a wrong bank in one lane would free or fill the slots of
-another crossing. The crossing and valid bit beside the snapshot and beside
+The close and its crossing are registered once in the collector and voted
+for the snapshot. The resync, the close, the bank of the close and the bank
+of the offers are registered again, voted, in one copy per group of eight
+lanes, and every lane of the group uses that copy. No lane holds a bank
+number of its own, because a wrong bank in one lane would free or fill the
+slots of another crossing. The crossing and valid bit beside the snapshot and beside
 every registered level of the engine are voted, because they choose the result
 entry and its tag. The overflow report is voted, because its crossing picks the
 frame that is flagged. Widths are the same in both builds, and the engine has
@@ -839,13 +871,17 @@ log2(NS) - 1 registered levels (5 in the large build, 4 in the small build).
 Instance (under ``msf_top``)                                              Width  Fields, from the most significant end
 ========================================================================  =====  =========================================
 ``u_collector.u_close``                                                   9      close valid, close crossing
-``u_collector.u_offer_bank``                                              3      bank of the offers (``s_offer_seq[2:0]``)
 ``u_collector.u_snap``                                                    9      snapshot valid, crossing
 ``u_collector.u_rank_engine.u_list_crossing``                             9      lane-list valid, crossing
 ``u_collector.u_rank_engine.gen_level[l].gen_register.u_level_crossing``  9      valid, crossing of merge level l
 ``u_collector.u_tag_valid``                                               8      one valid bit per result entry
 ``u_collector.u_tag_seq``                                                 64     crossing held by each entry (8 x 8)
 ``u_collector.u_overflow``                                                9      ``cand_ovf_valid``, ``cand_ovf_seq``
+``u_collector.u_resync_load``                                             1      copy of ``resync_load``
+``u_collector.gen_lane_group[g].u_lane_control``                          8      ``resync_load``, close valid, close
+                                                                                 bank, bank of the offers
+                                                                                 (``s_offer_seq[2:0]``), for lanes 8g to
+                                                                                 8g + 7
 ========================================================================  =====  =========================================
 
 The slot valid bits and contents, the registered offers of each lane, the
@@ -857,7 +893,7 @@ The engine holds no queue, because it accepts a snapshot in every cycle.
 =======================  ===  ==============  ==========================================
 Signal                   Dir  W               Meaning
 =======================  ===  ==============  ==========================================
-``resync_load``          in   1               phase 8 of R - 1
+``resync_load_early``    in   1               phase 7 of R - 1
 ``s_offer_*``            in   —               voter output
 ``s_close_valid``        in   1
 ``s_close_seq``          in   8
@@ -902,8 +938,8 @@ With ``resync_load`` the fitter also empties its candidate queue and the valid
 bits of its pipeline and clears the result being gathered.
 
 The voted registers are ``u_read`` (14 bits: warm-up count 4, live read 1,
-read crossing 8, read bank 1) and ``u_queue_left`` (3, candidates left to
-issue). The candidate queue contents, the pipeline and the result being
+read crossing 8, read bank 1), ``u_queue_left`` (3, candidates left to
+issue) and ``u_resync_load`` (1, copy of ``resync_load``). The candidate queue contents, the pipeline and the result being
 gathered belong to one crossing and are not voted.
 
 =======================  ===  ================  ==========================================
@@ -930,7 +966,7 @@ Signal                   Dir  W                 Meaning
 ``m_fit_seq``            out  8
 ``m_fit_count``          out  3
 ``m_fit_segments``       out  K x SEG_W      s  egment i at ``[i*SEG_W +: SEG_W]``
-``resync_load``          in   1                 phase 8 of R - 1
+``resync_load_early``    in   1                 phase 7 of R - 1
 ``table_err_valid``      out  1                 register: an offset or the coefficient
                                                 set of a candidate had a double error,
                                                 four cycles after the candidate is taken
@@ -965,8 +1001,9 @@ crossing table needs no action, because each entry is cleared when its
 crossing starts.
 
 The voted registers are ``u_align`` (5 bits: alignment frame 1, alignment
-count 4), ``u_fit_valid`` (4) and ``u_fit_seq`` (4 x 8, the crossing held by
-each fit entry). The crossing table, the fit entries' segments and the frame
+count 4), ``u_fit_valid`` (4), ``u_fit_seq`` (4 x 8, the crossing held by
+each fit entry), ``u_init_busy`` (1, copy of ``init_busy``, reset to 1) and
+``u_resync_load`` (1, copy of ``resync_load``). The crossing table, the fit entries' segments and the frame
 and link registers are not voted, because each belongs to one crossing.
 
 =======================  ===  ==============  ==========================================
@@ -975,7 +1012,7 @@ Signal                   Dir  W               Meaning
 ``phase``, ``seq``       in   4, 8            timer
 ``xing_start``           in   1               timer
 ``bcid``                 in   12              timer
-``init_busy``            in   1               timer
+``init_busy_early``      in   1               timer
 ``xing_epoch``           in   16 x 4          config
 ``xing_epoch_first``     in   16              config
 ``s_fit_*``              in   —               fitter
@@ -993,7 +1030,7 @@ Signal                   Dir  W               Meaning
 ``table_err_seq``        in   (P + 2) x 8
 ``cal_valid``            in   1               sets the CAL flag of ``cal_seq``
 ``cal_seq``              in   8
-``resync_load``          in   1               phase 8 of R - 1
+``resync_load_early``    in   1               phase 7 of R - 1
 ``slot_missing_valid``   out  1               register, phase 0
 ``vote_mismatch_count``  out  2               register, voted registers corrected, to
                                               ``VOTES_FRAMER``
@@ -1053,12 +1090,13 @@ Signal                   Dir  W     Meaning
 ``xing_start``           in   1     timer
 ``seq``                  in   8     timer
 ``bcid``                 in   12    timer
-``init_busy``            in   1     timer
+``init_busy_early``      in   1     timer
 ``cal_delay``            in   8     from ``msf_config``
 ``bcr_load``             out  1     register, phase 8
 ``apply_receive``        out  1     decode stage, cycle after the transfer
 ``apply_load``           out  1     register, phase 8
 ``fcmd_resync_load``     out  1     register, phase 8, counts ``RESYNCS``
+``fcmd_resync_early``    out  1     phase 7, ``fcmd_resync_load`` of the next cycle
 ``cal_pulse``            out  1     register, the top-level pin
 ``cal_valid``            out  1     register, equal to ``cal_pulse``
 ``cal_seq``              out  8     register, crossing of the pulse
@@ -1088,6 +1126,7 @@ Instance (under ``msf_top``)   Width  Fields
 ``u_fcmd.u_cal_wait``          9      pulse pending, crossings left 8
 ``u_fcmd.u_cal_pulse``         1      ``cal_pulse``
 ``u_fcmd.u_cal_seq``           8      crossing of the pulse
+``u_fcmd.u_init_busy``         1      copy of ``init_busy``, reset to 1
 =============================  =====  ==================================================
 
 msf_watchdog
@@ -1122,13 +1161,15 @@ Signal                     Dir  W     Meaning
 ``phase``                  in   4     timer
 ``xing_start``             in   1     timer
 ``seq``                    in   8     timer
-``init_busy``              in   1     timer
+``init_busy_early``        in   1     timer
 ``closed_through``         in   8     from the merge
 ``slot_missing_valid``     in   1     from the framer, phase 0
-``resync_load``            in   1     resync of either source
+``resync_load_early``      in   1     phase 7, resync of either source
 ``watchdog_margin``        in   8     from ``msf_config``, 0 disables
 ``watchdog_resync_load``   out  1     register, phase 8, counts
                                       ``WATCHDOG_RESYNCS``
+``watchdog_resync_early``  out  1     phase 7, ``watchdog_resync_load`` of the
+                                      next cycle
 ``vote_mismatch_count``    out  3     register, voted registers corrected, added to
                                       the decoder's count in ``VOTES_FCMD``
 =========================  ===  ====  =============================================
@@ -1144,6 +1185,8 @@ Instance (under ``msf_top``)   Width  Fields
 ``u_watchdog.u_rebase``        2      resync two cycles ago, resync in the last cycle
 ``u_watchdog.u_stall``         2      stall found, frame report kept
 ``u_watchdog.u_resync``        1      ``watchdog_resync_load``
+``u_watchdog.u_init_busy``     1      copy of ``init_busy``, reset to 1
+``u_watchdog.u_resync_load``   1      copy of ``resync_load``
 =============================  =====  ==================================================
 
 Memories
@@ -1164,25 +1207,31 @@ Every action on the crossing counters, the epoch or the datapath is signalled
 in phase 8 of the crossing before the one it acts in, so that every unit
 switches on the same crossing boundary.
 
-========================  ===  ====  =============================================
-Signal                    Dir  W     Meaning
-========================  ===  ====  =============================================
-``bcr_load``              out  1     ``msf_fcmd`` to the timer, phase 8
-``apply_receive``         out  1     ``msf_fcmd`` to ``msf_config``, one cycle after
-                                     the transfer of a correct or corrected apply
-``apply_load``            out  1     ``msf_fcmd`` to ``msf_config``, phase 8
-``fcmd_resync_load``      out  1     ``msf_fcmd``, phase 8
-``watchdog_resync_load``  out  1     ``msf_watchdog``, phase 8
-``resync_load``           —    1     OR of the two above in ``msf_top``, to the
-                                     timer, intake ports, merge, voter,
-                                     collector, fitter, framer and configuration
-``cal_valid``             out  1     ``msf_fcmd`` to the framer, phase 0 of the
-                                     pulsed crossing
-``cal_seq``               out  8     its crossing
-``slot_missing_valid``    out  1     framer to watchdog, phase 0: the frame
-                                     started now is for a live crossing with no
-                                     fit result
-========================  ===  ====  =============================================
+==========================  ===  ====  =============================================
+Signal                      Dir  W     Meaning
+==========================  ===  ====  =============================================
+``bcr_load``                out  1     ``msf_fcmd`` to the timer, phase 8
+``apply_receive``           out  1     ``msf_fcmd`` to ``msf_config``, one cycle after
+                                       the transfer of a correct or corrected apply
+``apply_load``              out  1     ``msf_fcmd`` to ``msf_config``, phase 8
+``fcmd_resync_load``        out  1     ``msf_fcmd``, phase 8
+``fcmd_resync_early``       out  1     ``msf_fcmd``, phase 7, ``fcmd_resync_load``
+                                       of the next cycle
+``watchdog_resync_load``    out  1     ``msf_watchdog``, phase 8
+``watchdog_resync_early``   out  1     ``msf_watchdog``, phase 7,
+                                       ``watchdog_resync_load`` of the next cycle
+``resync_load``             —    1     OR of the two registers in ``msf_top``, to
+                                       the timer, intake ports and configuration
+``resync_load_early``       —    1     OR of the two early signals in ``msf_top``,
+                                       to the merge, voter, hit buffer, collector,
+                                       fitter, framer and watchdog
+``cal_valid``               out  1     ``msf_fcmd`` to the framer, phase 0 of the
+                                       pulsed crossing
+``cal_seq``                 out  8     its crossing
+``slot_missing_valid``      out  1     framer to watchdog, phase 0: the frame
+                                       started now is for a live crossing with no
+                                       fit result
+==========================  ===  ====  =============================================
 
 A unit that sees ``resync_load`` removes, by the start of the next crossing
 R, everything it holds of crossings before R that could still reach a later
@@ -1194,6 +1243,47 @@ closed-through number R - 1, so its sweep clears the cells of the discarded
 crossings. The hit buffer drops the cluster in the merge output. The
 collector frees every slot and drops the snapshots in its engine. The framer sends alignment frames in crossings R to R + 13.
 ``msf_config`` ends a running drain. None of these removals is counted.
+
+Fan-out copies
+~~~~~~~~~~~~~~
+
+A single flop that drives ``init_busy`` or ``resync_load`` to every unit would
+be the worst path of the block once wires are placed, so the units after the
+intake keep their own voted copies instead. The timer knows one cycle ahead
+that initialization ends, and the decoder and the watchdog decide a resync in
+phase 7, so each source also sends the value that its register takes in the
+next cycle. A copy is an ``msf_tmr_reg`` loaded with that early value in
+every cycle and placed beside its loads, so it holds exactly the value of
+the central signal in the same cycle, and every timing seen at the ports and
+registers is unchanged. The timer, the intake ports, the configuration unit
+and the I2C target still read the central signals.
+
+The voter and the collector go one step further and keep one copy per group
+of eight lanes, because one flop per unit would still drive every lane. The
+voter's group copy holds ``init_busy``, ``resync_load``, the sweep decision
+and the visit address, and the collector's holds ``resync_load``, the
+registered close and the bank of the offers. The voter decides in the cycle
+before whether the sweep may run in the next one (credit left, no stall, no
+initialization), so that a lane's operation kind depends only on its group
+copy and ``s_clu_valid``.
+
+=================  ====================================  ==========================================
+Unit               Copies of ``init_busy``               Copies of ``resync_load``
+=================  ====================================  ==========================================
+``msf_fcmd``       ``u_init_busy``                       none
+``msf_watchdog``   ``u_init_busy``                       ``u_resync_load``
+``msf_merge``      ``u_init_busy``                       ``u_resync_load``
+``msf_voter``      ``u_control``,                        ``u_control``,
+                   ``gen_group[g].u_lane_control``       ``gen_group[g].u_lane_control``
+``msf_hitbuf``     none                                  ``u_resync_load``
+``msf_collector``  none                                  ``u_resync_load``,
+                                                         ``gen_lane_group[g].u_lane_control``
+``msf_fitter``     none                                  ``u_resync_load``
+``msf_framer``     ``u_init_busy``                       ``u_resync_load``
+=================  ====================================  ==========================================
+
+In the unit sections below, ``init_busy`` and ``resync_load`` name the unit's
+own copy.
 
 Protection
 ----------
@@ -1322,6 +1412,9 @@ Instance (under ``msf_top``)                  Width     Fields
 ``u_config.u_tables.u_mask_scrub_stage``      9 (7)     mask scrub valid, word, odd-strip table
 ``u_config.u_tables.u_offset_scrub_ptr``      10 (8)    offset scrub pointer
 ``u_config.u_tables.u_offset_scrub_stage``    11 (9)    offset scrub valid, word
+``u_config.u_tables.u_mask_pending``          72 (70)   pending mask write valid, word, even-strip
+                                                        data, odd-strip data
+``u_config.u_tables.u_offset_pending``        24 (21)   pending offset write valid, item, data
 ``u_config.u_coef.u_init``                    10 (6)    initialization done, address
 ``u_config.u_coef.u_copy``                    27 (15)   copy index, read valid, write valid, read
                                                         mask, write mask
@@ -1382,5 +1475,81 @@ address (12 logic levels). Next comes a byte write to a table word, which
 decodes the addressed codeword, merges the byte and encodes it again in one
 cycle (45 logic levels, +629 ps), and then the paths from the command
 decoder's resync action, which fans out to every unit. Placement, clock tree and routing have
-not been run (``make pnr`` does not exist yet), so wire delay and the
-buffering of these fan-outs are not in the figures.
+not been run on any build, so wire delay and the buffering of these
+fan-outs are not in the figures.
+
+The RTL has since been changed so that ``init_busy`` and the resync reach
+the units through their own voted copies, and the voter's and the
+collector's lanes through one copy per group of eight lanes (Fan-out
+copies). The voter's lane operations, the lanes' visit address and the
+collector's close and offer bank follow the same pattern. That RTL has not
+been synthesized, so the figures above do not show the effect.
+
+Port constraints
+~~~~~~~~~~~~~~~~
+
+``syn/constraints.sdc`` serves ``make synth`` and ``make pnr``. Every port
+has a minimum and a maximum delay against ``clk``.
+
+==================================================  =========  =========  ==============================================
+Ports                                               Maximum    Minimum    Reason
+==================================================  =========  =========  ==============================================
+``s_hit_*``, ``s_fcmd_*``, ``rst``                  1,000 ps   100 ps     driven by front-end logic in the same clock
+``i2c_addr``                                        1,000 ps   100 ps     static straps read through ``msf_sync``
+``i2c_scl``, ``i2c_sda``                            1,000 ps   100 ps     false path, asynchronous through ``msf_sync``
+``m_link_data``, ``s_hit_ready``, ``cal_pulse``     1,000 ps   0 ps       captured by the serializer and front end in
+                                                                          the same clock
+``i2c_sda_oe``                                      1,000 ps   0 ps       timed like the other outputs, although the
+                                                                          I2C controller samples it asynchronously
+==================================================  =========  =========  ==============================================
+
+The 100 ps input minimum stands for the fastest clock-to-output of the
+driving logic, so hold at the inputs never relies on a slower one. Inputs
+are driven by a ``BUFx2`` and outputs load four buffer inputs. The false
+path from the I2C pins is the only timing exception.
+
+Reduced build for layout
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr`` takes the whole ``msf_top``, every unit present, at the
+reduced sizes of ``syn/msf_reduced.f`` (4 layers of 64 strips, 2 ports,
+4 slopes by 16 intercept bins, 2 segments, a 16-bit link word and 8
+hit-buffer slots per layer). Fewer strips do not elaborate, because the
+strip-mask word is selected by the strip bits above bit 4. No array passes
+4,096 bits at these sizes, so the RAM wrapper keeps each one in flops and
+no macro is placed.
+
+The flow synthesizes the build first and stops when the netlist has more
+than 40,000 cells, the flow's practical size on this PDK. The reduced build
+has 211,841 cells and 31,681 flops after synthesis (``make pnr-synth``), so
+it has not been placed or routed.
+
+==========================  ========
+Unit                        Cells
+==========================  ========
+``msf_config``              49,264
+``msf_voter``               46,051
+``msf_fitter``              37,371
+``msf_hitbuf``              29,016
+``msf_collector``           11,846
+``msf_intake_port`` (two)   17,000
+``msf_counters``            7,644
+``msf_framer``              6,408
+other units                 7,241
+total                       211,841
+==========================  ========
+
+The units that set the size hardly shrink with the build parameters. The
+fitter's multipliers follow the 40-bit coefficients. The coefficient table
+keeps 2 banks of 16 coefficient sets of 128 bits in flops, with a 32-way
+read multiplexer, and the hit buffer keeps 16 crossings of 4 layers of 8
+slots. Each voter lane (10,656 cells) holds its 16 accumulator words of 96
+bits in flops, beside its forwarding registers. The copies of the voted
+registers take 14,760 cells. A layout below the limit would have to be made
+unit by unit.
+
+Before placement the reduced build has a worst setup slack of +890 ps at
+the slow corner, with none of its 31,613 endpoints failing (``make
+pnr-synth-report``). The worst paths run from the voted epoch register of
+the configuration unit through parity trees of the SECDED logic into the
+strip-mask words of the tables (39 logic levels).

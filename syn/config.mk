@@ -8,10 +8,10 @@ MSF_RTL_DIR ?= build/synth/rtl
 export PLATFORM = asap7
 export DESIGN_NAME = msf_top
 export DESIGN_NICKNAME = msf_$(MSF_BUILD)
-export VERILOG_FILES = $(patsubst rtl/%,$(MSF_RTL_DIR)/%,$(shell grep -h '\.v$$' $(MSF_RTL_DIR)/msf_large.f))
+export VERILOG_FILES := $(patsubst rtl/%,$(MSF_RTL_DIR)/%,$(shell grep -h '\.v$$' $(MSF_RTL_DIR)/msf_large.f))
 export VERILOG_INCLUDE_DIRS = $(MSF_RTL_DIR)
 export VERILOG_DEFINES = -DMSF_ASAP7_MACROS
-export VERILOG_TOP_PARAMS = $(shell sed -n 's/^-G\([A-Z_]*\)=\([0-9]*\)$$/\1 \2/p' $(MSF_RTL_DIR)/msf_$(MSF_BUILD).f)
+export VERILOG_TOP_PARAMS := $(shell sed -n 's/^-G\([A-Z_]*\)=\([0-9]*\)$$/\1 \2/p' $(MSF_RTL_DIR)/msf_$(MSF_BUILD).f)
 export SDC_FILE = syn/constraints.sdc
 
 # Register file macros behind msf_ram_1r1w
@@ -45,5 +45,10 @@ export SYNTH_MEMORY_MAX_BITS = 32768
 # Floorplan
 export CORE_UTILIZATION = 40
 export MACRO_PLACE_HALO = 2 2
+
+# Repair every failing endpoint. Hold is repaired against global-route
+# parasitics, so a 20 ps margin keeps it positive after extraction.
+export TNS_END_PERCENT = 100
+export HOLD_SLACK_MARGIN = 20
 
 export NUM_CORES ?= $(shell nproc)

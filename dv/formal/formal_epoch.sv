@@ -17,7 +17,7 @@ module formal_epoch #(
     input                                            rst,
     input                                            s_fcmd_valid,
     input      [                                7:0] s_fcmd_data,
-    input                                            watchdog_resync,
+    input                                            watchdog_resync_early,
     input                                            reg_wr_valid,
     input                                            reg_rd_valid,
     input      [               `MSF_REG_ADDR_W-1:0] reg_addr,
@@ -84,6 +84,7 @@ module formal_epoch #(
   wire [       `MSF_BCID_W-1:0] bcid;
   wire [        `MSF_BCR_W-1:0] bcr_count;
   wire                          init_busy;
+  wire                          init_busy_early;
   wire [        `MSF_SEQ_W-1:0] first_live;
   wire [`MSF_HIST_DEPTH*`MSF_HIST_ENTRY_W-1:0] history;
   wire [ `MSF_VOTES_TIMER_W-1:0] timer_votes;
@@ -94,6 +95,7 @@ module formal_epoch #(
   wire                          apply_receive;
   wire                          apply_load;
   wire                          fcmd_resync_load;
+  wire                          fcmd_resync_early;
   wire                          cal_pulse;
   wire                          cal_valid;
   wire [        `MSF_SEQ_W-1:0] cal_seq;
@@ -103,8 +105,20 @@ module formal_epoch #(
   wire                          orbit_error_valid;
   wire [  `MSF_VOTES_FCMD_W-1:0] fcmd_votes;
 
-  // Let the watchdog resync in the last phase, as it does
-  wire resync_load = fcmd_resync_load || (watchdog_resync && phase == LAST_PHASE);
+  // Let the watchdog resync in the last phase, announced one cycle ahead as it does
+  reg watchdog_resync;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      watchdog_resync <= 1'b0;
+    end else begin
+      watchdog_resync <= watchdog_resync_early && phase == LAST_PHASE - 1;
+    end
+  end
+
+  wire resync_load = fcmd_resync_load || watchdog_resync;
+  wire resync_load_early = fcmd_resync_early ||
+      (watchdog_resync_early && phase == LAST_PHASE - 1);
 
   msf_timer u_timer (
       .clk                (clk),
@@ -119,6 +133,7 @@ module formal_epoch #(
       .bcid               (bcid),
       .bcr_count          (bcr_count),
       .init_busy          (init_busy),
+      .init_busy_early    (init_busy_early),
       .first_live         (first_live),
       .history            (history),
       .vote_mismatch_count(timer_votes)
@@ -133,12 +148,13 @@ module formal_epoch #(
       .xing_start         (xing_start),
       .seq                (seq),
       .bcid               (bcid),
-      .init_busy          (init_busy),
+      .init_busy_early    (init_busy_early),
       .cal_delay          (cal_delay),
       .bcr_load           (bcr_load),
       .apply_receive      (apply_receive),
       .apply_load         (apply_load),
       .fcmd_resync_load   (fcmd_resync_load),
+      .fcmd_resync_early  (fcmd_resync_early),
       .cal_pulse          (cal_pulse),
       .cal_valid          (cal_valid),
       .cal_seq            (cal_seq),
@@ -245,12 +261,12 @@ module formal_epoch #(
   ) u_framer (
       .clk                (clk),
       .rst                (rst),
-      .resync_load        (resync_load),
+      .resync_load_early  (resync_load_early),
       .phase              (phase),
       .xing_start         (xing_start),
       .seq                (seq),
       .bcid               (bcid),
-      .init_busy          (init_busy),
+      .init_busy_early    (init_busy_early),
       .xing_epoch         (xing_epoch),
       .xing_epoch_first   (xing_epoch_first),
       .s_fit_valid        (s_fit_valid),

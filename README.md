@@ -20,18 +20,31 @@ crossings after the crossing the hits belong to. Everything runs in one
 
 ## Builds
 
-| Parameter | Large | Small |
-| --- | --- | --- |
-| Layers x strips | 8 x 512 | 4 x 256 |
-| Hit ports | 4 | 2 |
-| Hough cells (slope x intercept) | 64 x 128 | 32 x 64 |
-| Segments per frame | 4 | 2 |
-| Link word | 32 bits | 16 bits |
+| Parameter | Large | Small | Reduced (layout only) |
+| --- | --- | --- | --- |
+| Layers x strips | 8 x 512 | 4 x 256 | 4 x 64 |
+| Hit ports | 4 | 2 | 2 |
+| Hough cells (slope x intercept) | 64 x 128 | 32 x 64 | 4 x 16 |
+| Segments per frame | 4 | 2 | 2 |
+| Link word | 32 bits | 16 bits | 16 bits |
+| Hit-buffer slots per layer | 8 | 12 | 8 |
 
 `rtl/msf_large.f` and `rtl/msf_small.f` list the sources of each build. The
 top level is `msf_top`. The specification is in `doc/interface.rst`, the
 design in `doc/design.rst`, the verification plan in `doc/verification.rst`
 and the design review findings in `doc/design_review.rst`.
+
+The two shipped builds are synthesized and timed (`make synth`, `make
+synth-small`) but not laid out, because the large build is about a million cells and the OpenROAD flow is
+practical only below about 40,000. `make pnr` takes the whole `msf_top`,
+every unit present, at the reduced sizes of `syn/msf_reduced.f`. The RTL
+needs at least 64 strips (two 32-bit strip-mask words per layer), and an
+intercept bin is four strips wide, so 64 strips give 16 bins. At these
+sizes no array passes the 4,096 bits at which the RAM wrapper maps to the
+register-file macros (an accumulator lane holds 16 words of 96 bits and the
+coefficient table exactly 32 words of 128 bits), so every array stays in
+flops. Even so the reduced build synthesizes to 211,841 cells, and `make
+pnr` stops at its size check (see Known issues).
 
 ## Use
 
@@ -58,6 +71,21 @@ part of `.ci/run`. `make synth` synthesizes the large
 build on ASAP7 through the OpenROAD flow (`FLOW_HOME` must point at it) and writes per-unit cells, flops, macros and
 the worst setup paths to `build/synth/report.txt`, and `make synth-small` does
 the same for the small build.
+
+Layout and gate-level runs are outside `.ci/run` too.
+
+| Target | What it does |
+| --- | --- |
+| `make pnr-synth` | synthesizes the reduced build through the flow (`build/pnr/flow`) |
+| `make pnr-synth-report` | per-unit cells, flops and macros and the worst setup paths of the last `make pnr-synth` at WC before placement, in `build/pnr/synth_report.txt` |
+| `make pnr` | `make pnr-synth`, then fails if the design is above 40,000 cells, then places, routes and times it at the WC and BC corners and runs the sign-off check |
+| `make pnr-check` | the sign-off check alone on the last layout: every report and section present, no unrouted net, no router DRC violation, no negative setup or hold slack at either corner |
+| `make gl-reset` | Icarus simulation of the synthesized netlist of the reduced build with the ASAP7 cell models, from unknown state through reset, checking that `s_hit_ready`, `m_link_data`, `i2c_sda_oe` and `cal_pulse` are known in each of the 2,000 cycles after reset |
+
+`syn/config.mk` and `syn/constraints.sdc` serve both `make synth` and
+`make pnr`. The SDC gives every port a minimum and a maximum delay and
+states its reasons. The one exception is the false path from the
+asynchronous I2C pins, which enter through the synchronizer wrapper.
 
 ## Features
 
@@ -118,6 +146,10 @@ Figures come from the make targets named in each row, on the builds named.
 | Frames against the reference model | bit for bit | every frame of every top-level run in `make test` matches | `make test` |
 | Formal proofs | the four invariants at 4 slopes by 8 intercepts | voted register corrects one upset copy in a cycle, unbounded (widths 1, 8, 13); one whole frame per crossing slot with its crossing's segment count and the alignment slots after reset and resync, unbounded by 4-induction (small build); no bank that a live crossing uses is written or copied into, and every crossing and frame header keeps the bank and epoch of its start, with applies, refused applies, resyncs and resets arriving freely, unbounded by 4-induction (4 layers, 4 slopes); every Hough cell read equals the accepted votes of its crossing, bounded to 16 cycles from reset for each of 4 lanes (8 bins) and to 5 cycles from a free state for lane 0, including saturation; 166 s with `JOBS=2` on a loaded machine (108 s of CPU) | `make formal` |
 | Synthesis, large build (RTL with the intake hit fields voted and the merge's close rule, before the per-register vote counts and the collector and voter changes) | 360 MHz on ASAP7 | 1,081,229 cells, 116,782 flops, 136 macros, worst setup slack +552 ps at the slow corner before placement, 0 of 127,308 endpoints failing, three flops for each of 2,702 voted bits in 224 voted registers | `make synth` |
+| Synthesis, reduced build | 360 MHz on ASAP7 | 211,841 cells, 31,681 flops, no macro, worst setup slack +890 ps at the slow corner before placement, 0 of 31,613 endpoints failing, three flops for each of 2,311 voted bits in 156 voted registers, 24 minutes with 4 cores | `make pnr-synth`, `make pnr-synth-report` |
+| Layout, reduced build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 360 MHz, with minimum and maximum delays on every port | not laid out: 211,841 cells and 31,681 flops after synthesis, above the 40,000-cell limit, so the run stops at its size check (fails) | `make pnr` |
+| Gate-level reset, reduced build | synthesized netlist, started from X in Icarus, leaves reset with every control output known | netlist of `make pnr-synth`: `s_hit_ready`, `m_link_data`, `i2c_sda_oe` and `cal_pulse` known in all 2,000 cycles after 8 cycles of reset | `make gl-reset` |
+| Gate-level top-level test | synthesized netlist passes one top-level test against the reference model | not built (see known issues) | none |
 The loss and efficiency measures are defined in `doc/verification.rst`.
 Because `make loss` stops at the failed simulation of the small build, the
 reference model's figures for that run (late hits, frames and fit) were
@@ -149,9 +181,40 @@ reports them without failing. Nothing here fails CI.
   the RTL before every unit counted its corrected registers, the collector
   voted its close, bank, crossing and overflow registers, the voter began to
   repeat a dropped sweep and `ECC_UNCORRECTABLE` counted every scrub read.
-  Those changes are not timed. Placement and routing (`make pnr`) have not
-  been run, so wire delay and the buffering of the large fan-outs of
-  `init_busy` and of the resync action to every unit are not in the figures.
+  Those changes are not timed. No build has been placed or routed, so wire
+  delay is not in the figures.
+- The voted copies that carry `init_busy` and the resync to each unit and to
+  each group of eight voter and collector lanes have not been synthesized,
+  so their effect on the worst paths (`init_busy` to the voter's visit
+  address, the resync to every unit) was judged by reading the RTL only. The
+  timer, the intake ports, the configuration unit and the I2C target still
+  read the central `init_busy` and `resync_load`. The merge's cluster valid
+  bit, the offsets and the voter's open tags still reach every voter lane
+  from one register each.
+- `make pnr` fails at its size check. The whole `msf_top` at the reduced
+  sizes of `syn/msf_reduced.f`, the smallest that the RTL elaborates,
+  synthesizes to 211,841 cells, about five times the flow's practical
+  40,000. The configuration unit (49,264 cells, 23,359 of them in the
+  coefficient table held in flops), the voter (46,051), the fitter (37,371)
+  and the hit buffer (29,016) hardly shrink with the build parameters. No
+  routing, DRC or slack at WC and BC has been measured, and no failing path
+  of a layout is known. A layout below the limit would have to be made unit
+  by unit, which `make pnr` does not do.
+- The gate-level top-level test has not been built. `dv/tb/tb_top.sv` loads
+  the tables and voted registers by hierarchical deposit, reads the
+  counters from inside `msf_top`, forces configuration signals and binds
+  `msf_top_checker` to an internal signal, and `msf_upset` reaches into
+  every unit, none of which exists in a flat netlist. Below the small
+  build's sizes `msf_framer` also lays out the 16-bit frame with its fields
+  shifted down by the width that the narrower segments free, so word 0
+  does not carry the header bit and the receiver model rejects every data
+  frame of the reduced build. Verilator `-Wall` flags the same assignment
+  (`WIDTHEXPAND` in `msf_framer.v`) at these sizes.
+- `make gl-reset` holds reset for 8 cycles and checks the outputs for 2,000
+  cycles, which covers the table initialization and the first frames after
+  it. It drives the hit, command and I2C inputs to fixed idle values, so it
+  shows the outputs known after reset with idle inputs, not under traffic.
+  The cell models run as zero-delay logic.
 - Each voter lane carries its own copy of the operation's kind, bank, tag,
   layer, centroid and sweep address (about 3,072 flops in the large build),
   because each lane's stage parity covers its own copy. Sharing them was not
@@ -179,9 +242,9 @@ reports them without failing. Nothing here fails CI.
   miters of the original and mutated module (`make mutants-prove`), not by
   eqy or mcy as the requirements name, because each rests on a register
   state that an eqy partition cuts at a matched register. M44 is equivalent
-  only with `msf_timer` driving `init_busy`, as in `msf_top`. At the
-  watchdog's own ports, with `init_busy` low after reset, the lag's reset
-  value is read. Neither miter injects upsets. M10 is the one waiver left.
+  only with `msf_timer` driving `init_busy_early`, as in `msf_top`. At the
+  watchdog's own ports, with `init_busy_early` low after reset, the lag's
+  reset value is read. Neither miter injects upsets. M10 is the one waiver left.
 - The I2C target has no upset-injection test of its own.
 - `regs` samples each table instead of reading it whole, because one byte at
   1 MHz costs 3,240 cycles, about a second of simulation in the large build.
@@ -236,8 +299,7 @@ reports them without failing. Nothing here fails CI.
   as reached. Only the checkers' three `cover property` statements are.
 - Verilator counts lines on procedural statements only, so a continuous
   assignment is measured by the branches of its conditional operators alone.
-- `make coverage` is not run by `.ci/run`, because it takes over three hours,
-  and `make pnr` has not been run.
+- `make coverage` is not run by `.ci/run`, because it takes over three hours.
 - The formal proof of the Hough cells is bounded (16 cycles from reset, one
   lane a task, and 5 cycles from a free state) and does not reach a cell's
   tag lifetime of 128 crossings, because neither the tag width nor the sweep
@@ -246,13 +308,15 @@ reports them without failing. Nothing here fails CI.
   fixed offsets. The framer proof compares the CRC word with a second copy of
   the design's CRC unit. The epoch proof leaves out the units that read the
   tables, which the epoch checker covers in simulation, and the scrub
-  write-backs. The planted short drain was shown to fail the epoch proof's
-  induction only, not by a counterexample from reset.
+  write-backs. The planted faults of the epoch proof were searched to a
+  counterexample only on copies with initialization shortened to 4 crossings,
+  and the short drain failed a helper invariant there, not the bank-write
+  check itself.
 - The Hough cell checker (`msf_voter_cell_checker`) and the epoch checker's
   concurrent assertions of the epoch proof are bound in every top-level test,
-  but no top-level run with them has finished: the builds did not complete on
-  the shared machine, and the testbench with them was elaborated by slang
-  only. `make test` has not been run with them.
+  but they have run only in the top-level runs listed in the Formal section
+  of `doc/verification.rst`, built with `SIM_OPT=-O0`. `make test` has not
+  been run with them.
 - The framer's word select reads past the nine frame words for phase values 9
   to 15, which the timer never produces. The formal runs replace the X that
   this gives with a free value.
