@@ -549,20 +549,20 @@ the target, and ``.ci/run`` runs it.
 ==========  ==========================  =====================  ===========  =============================
 Proof       Units and parameters        Result                 Time         Left out
 ==========  ==========================  =====================  ===========  =============================
-``tmr``     ``msf_tmr_reg``, widths     unbounded,             2 to 3 s     two upset copies
+``tmr``     ``msf_tmr_reg``, widths     unbounded,             2 s          two upset copies
             1, 8 and 13                 2-induction
-``framer``  ``msf_timer`` and           unbounded,             16 s         the CRC value, fit results
+``framer``  ``msf_timer`` and           unbounded,             23 s         the CRC value, fit results
             ``msf_framer`` of the       4-induction                         outside the fitter budget
             small build
-``epoch``   ``msf_timer``,              unbounded,             59 s         datapath table reads, scrub
+``epoch``   ``msf_timer``,              unbounded,             62 s         datapath table reads, scrub
             ``msf_fcmd``,               4-induction                         write-backs, the I2C target,
             ``msf_config`` (4 layers,                                       upsets
             128 strips, 2 ports,
             4 slopes) and
             ``msf_framer``
-``voter``   ``msf_voter`` with 4        bounded, 16 cycles     28 to 33 s,  resync, offset decoding, the
-            slopes, 8 bins, 2 layers,   from reset (tasks      47 s and     tag lifetime, the sweep
-            32 strips                   ``lane0`` to           47 s         pacing
+``voter``   ``msf_voter`` with 4        bounded, 16 cycles     30 to 37 s,  resync, offset decoding, the
+            slopes, 8 bins, 2 layers,   from reset (tasks      48 s and     tag lifetime, the sweep
+            32 strips                   ``lane0`` to           56 s         pacing
                                         ``lane3``), 5 cycles
                                         from a free state
                                         (``start0``,
@@ -570,8 +570,8 @@ Proof       Units and parameters        Result                 Time         Left
 ==========  ==========================  =====================  ===========  =============================
 
 Times are wall-clock seconds per task as printed by ``make formal JOBS=2``
-on a shared machine. The whole target took 166 s at a load average of about
-35 on its 8 cores, and its tasks used 108 s of CPU time in all.
+on a shared machine. The whole target took 182 s at a load average of about
+40 on its 8 cores, and its tasks used 109 s of CPU time in all.
 
 Voting. From any state in which two of the three copies agree, and with any
 input, every copy holds the next value one cycle later: the reset value in
@@ -581,8 +581,10 @@ differ. The start state is free, so the proof covers one step from every such
 state, and 2-induction extends it to every later cycle.
 
 One frame per crossing. The timer and the framer start from a free state in
-which only the timer's phase is in range and its copies agree. The fast
-commands act only in phase 8, fit results arrive inside the fitter's
+which only the timer's phase is in range and its copies agree, and the
+framer's copies of the initialization state and the resync equal their
+sources. The fast commands act only in phase 8, the resync announced in
+phase 7 as the decoder does, fit results arrive inside the fitter's
 budget, and the fit buffer starts empty, as after a reset or a resync. In
 every state reached from such a start the proof checks that:
 
@@ -676,8 +678,8 @@ reads fall inside it, enough for votes on one cell at distances one to three
 and votes of two crossings on one word. The sweep credit starts at zero after
 initialization, so ``start0`` starts lane 0 after initialization from a free
 state: every RAM word, the sweep credit and address and the voted registers
-are free, the lane pipeline is empty and no cell holds a live vote of the
-watched crossing. Its bound of 5 cycles covers a sweep followed by votes on
+are free, the copies of the lane groups equal the central controls, the lane
+pipeline is empty and no cell holds a live vote of the watched crossing. Its bound of 5 cycles covers a sweep followed by votes on
 its word at distances one and two. ``saturate0`` starts in the same way, but
 lets the watched cell hold any mask and count of its crossing, which must
 then be open, and starts the reference from that cell, so votes at counts 6
@@ -738,13 +740,18 @@ later crossings from empty cells.
 
 The cell checker and the new epoch assertions are listed in the top-level
 testbench's file list (``dv/tb/tb_files.f``), so every top-level test runs
-them. Built with ``SIM_OPT=-O0``, these small-build runs passed with them,
-frames and all: ``top-small-random-1``, ``top-small-resync-1``,
-``top-small-upsets-1``, ``top-small-epoch-1``, ``top-small-epoch_resync-1``
-and ``top-small-epoch_double-1``. LARGE_RECORD The cell checker costs the
-small build some simulation time. Each run below was made once with and once
-without it, from the same configuration and seed, on a loaded machine. The
-times are the wall-clock times that Verilator reports.
+them. These runs passed with them, frames and all, built with
+``SIM_OPT=-O0``, on the RTL after the split of the configuration unit and
+before the voted copies of ``init_busy`` and the resync: ``top-small-random-1``,
+``top-small-resync-1``, ``top-small-upsets-1``, ``top-small-epoch-1``,
+``top-small-epoch_resync-1``, ``top-large-random-1``,
+``top-large-accumulator_upsets-1`` and ``top-large-epoch-1``. They have not
+run in the rest of ``make test``.
+
+The cell checker costs some simulation time. Each small-build run below was
+made once with and once without it, from the same configuration and seed, on
+a loaded machine and on the RTL before the split of the configuration unit.
+The times are the wall-clock times that Verilator reports.
 
 ========================  ===============  ==================
 Run                       With checker     Without checker

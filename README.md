@@ -144,7 +144,7 @@ Figures come from the make targets named in each row, on the builds named.
 | Efficiency, small build | at least 98% | 99.36% (9,936 of 10,000 tracks) | `make efficiency` |
 | Fit accuracy | within 1 LSB of NumPy | worst 0.525 LSB slope, 0.500 LSB intercept over 88,072 segments of both builds | `make efficiency`, `make loss` |
 | Frames against the reference model | bit for bit | every frame of every top-level run in `make test` matches | `make test` |
-| Formal proofs | the four invariants at 4 slopes by 8 intercepts | voted register corrects one upset copy in a cycle, unbounded (widths 1, 8, 13); one whole frame per crossing slot with its crossing's segment count and the alignment slots after reset and resync, unbounded by 4-induction (small build); no bank that a live crossing uses is written or copied into, and every crossing and frame header keeps the bank and epoch of its start, with applies, refused applies, resyncs and resets arriving freely, unbounded by 4-induction (4 layers, 4 slopes); every Hough cell read equals the accepted votes of its crossing, bounded to 16 cycles from reset for each of 4 lanes (8 bins) and to 5 cycles from a free state for lane 0, including saturation; 166 s with `JOBS=2` on a loaded machine (108 s of CPU) | `make formal` |
+| Formal proofs | the four invariants at 4 slopes by 8 intercepts | voted register corrects one upset copy in a cycle, unbounded (widths 1, 8, 13); one whole frame per crossing slot with its crossing's segment count and the alignment slots after reset and resync, unbounded by 4-induction (small build); no bank that a live crossing uses is written or copied into, and every crossing and frame header keeps the bank and epoch of its start, with applies, refused applies, resyncs and resets arriving freely, unbounded by 4-induction (4 layers, 4 slopes); every Hough cell read equals the accepted votes of its crossing, bounded to 16 cycles from reset for each of 4 lanes (8 bins) and to 5 cycles from a free state for lane 0, including saturation; 182 s with `JOBS=2` on a loaded machine (109 s of CPU) | `make formal` |
 | Synthesis, large build (RTL with the intake hit fields voted and the merge's close rule, before the per-register vote counts and the collector and voter changes) | 360 MHz on ASAP7 | 1,081,229 cells, 116,782 flops, 136 macros, worst setup slack +552 ps at the slow corner before placement, 0 of 127,308 endpoints failing, three flops for each of 2,702 voted bits in 224 voted registers | `make synth` |
 | Synthesis, reduced build | 360 MHz on ASAP7 | 211,841 cells, 31,681 flops, no macro, worst setup slack +890 ps at the slow corner before placement, 0 of 31,613 endpoints failing, three flops for each of 2,311 voted bits in 156 voted registers, 24 minutes with 4 cores | `make pnr-synth`, `make pnr-synth-report` |
 | Layout, reduced build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 360 MHz, with minimum and maximum delays on every port | not laid out: 211,841 cells and 31,681 flops after synthesis, above the 40,000-cell limit, so the run stops at its size check (fails) | `make pnr` |
