@@ -741,12 +741,10 @@ later crossings from empty cells.
 The cell checker and the new epoch assertions are listed in the top-level
 testbench's file list (``dv/tb/tb_files.f``), so every top-level test runs
 them. These runs passed with them, frames and all, built with
-``SIM_OPT=-O0``, on the RTL after the split of the configuration unit and
-before the voted copies of ``init_busy`` and the resync: ``top-small-random-1``,
-``top-small-resync-1``, ``top-small-upsets-1``, ``top-small-epoch-1``,
-``top-small-epoch_resync-1``, ``top-large-random-1``,
-``top-large-accumulator_upsets-1`` and ``top-large-epoch-1``. They have not
-run in the rest of ``make test``.
+``SIM_OPT=-O0``: ``top-small-random-1``, ``top-small-resync-1``,
+``top-small-upsets-1``, ``top-small-epoch-1``, ``top-small-epoch_resync-1``,
+``top-large-random-1``, ``top-large-accumulator_upsets-1`` and
+``top-large-epoch-1``. They have not run in the rest of ``make test``.
 
 The cell checker costs some simulation time. Each small-build run below was
 made once with and once without it, from the same configuration and seed, on
