@@ -747,16 +747,16 @@ them. These runs passed with them, frames and all, built with
 ``top-large-epoch-1``. They have not run in the rest of ``make test``.
 
 The cell checker costs some simulation time. Each small-build run below was
-made once with and once without it, from the same configuration and seed, on
-a loaded machine and on the RTL before the split of the configuration unit.
-The times are the wall-clock times that Verilator reports.
+made twice with and twice without it, from the same configuration and seed,
+on a loaded machine. The times are the wall-clock times that Verilator
+reports, so the checker adds roughly 5 to 30 percent.
 
 ========================  ===============  ==================
 Run                       With checker     Without checker
 ========================  ===============  ==================
-``small-random-1``        14.6 s           11.6 s
-``small-resync-1``        12.5 s           8.1 s
-``small-upsets-1``        46.7 s           38.8 s
+``small-random-1``        4.8 s, 5.3 s     4.5 s, 4.9 s
+``small-resync-1``        4.4 s, 4.3 s     3.3 s, 3.8 s
+``small-upsets-1``        15.2 s, 15.7 s   14.3 s, 13.1 s
 ========================  ===============  ==================
 
 Each proof and the cell checker were also run once against a planted fault
