@@ -148,6 +148,8 @@ module tb_voter
   logic [NS-1:0] tap_wr_en;
   logic [BIN_W-1:0] tap_wr_addr[NS];
   logic [WORD_W-1:0] tap_wr_data[NS];
+  logic [NS-1:0] tap_modify_valid;
+  logic [BIN_W-1:0] tap_modify_addr[NS];
 
   // Input cycles waiting for their write and outputs
   int ent_kind[RING];
@@ -191,6 +193,7 @@ module tb_voter
   logic [NS-1:0] scan_bad;
   logic [NS-1:0] flip_write_valid = '0;
   logic [NS-1:0] flip_read_visit = '0;
+  logic [NS-1:0] flip_modify_addr = '0;
 
   // Resync and voted-target upsets
   bit resync_request = 1'b0;
@@ -940,6 +943,8 @@ module tb_voter
     assign tap_wr_en[lane]   = dut.gen_lane[lane].u_lane.u_ram.wr_en;
     assign tap_wr_addr[lane] = dut.gen_lane[lane].u_lane.u_ram.wr_addr;
     assign tap_wr_data[lane] = dut.gen_lane[lane].u_lane.u_ram.wr_data;
+    assign tap_modify_valid[lane] = dut.gen_lane[lane].u_lane.modify_valid_reg;
+    assign tap_modify_addr[lane] = dut.gen_lane[lane].u_lane.modify_addr_reg;
 
     // Compare the RAM with the words written
     function automatic bit lane_differs();
@@ -961,6 +966,11 @@ module tb_voter
     // Flip the low bit of the read-stage visit address of this lane on request
     always @(posedge flip_read_visit[lane]) begin
       dut.gen_lane[lane].u_lane.read_visit_reg[0] = !dut.gen_lane[lane].u_lane.read_visit_reg[0];
+    end
+
+    // Flip the low bit of the modify-stage address of this lane on request
+    always @(posedge flip_modify_addr[lane]) begin
+      dut.gen_lane[lane].u_lane.modify_addr_reg[0] = !dut.gen_lane[lane].u_lane.modify_addr_reg[0];
     end
   end
 
@@ -1656,6 +1666,88 @@ module tb_voter
     full_scan("dropped sweep");
   endtask
 
+  // Drop the sweep in the modify stage of one lane, where the sweep repeat report has it
+  task automatic drop_modify_sweep(int lane, output int word, output int dropped_cycle);
+    word = int'(tap_modify_addr[lane]);
+    flip_modify_addr[lane] = 1'b1;
+    #1;
+    flip_modify_addr[lane] = 1'b0;
+    ent_inject[(cyc-2)&(RING-1)][lane] = 1'b1;
+    pipe_expect++;
+    dropped_cycle = cyc - 2 + WRITE_LATENCY;
+    $display("voter: sweep of word %0d dropped in the modify stage of lane %0d at cycle %0d", word,
+             lane, cyc);
+  endtask
+
+  // Directed: two sweeps issued in consecutive cycles, dropped in consecutive
+  // cycles in one lane or in two lanes. The second drop steps the visit address
+  // back from an address that has already stepped back, and both words must be
+  // swept again within the visit bound with no cell changed.
+  task automatic test_double_dropped_sweep(bit two_lanes);
+    int first_lane;
+    int second_lane;
+    int first_word;
+    int second_word;
+    int first_dropped;
+    int second_dropped;
+    bit found;
+    bit sent;
+    string place;
+    place = two_lanes ? "two lanes" : "one lane";
+    $display("voter: two sweeps dropped in consecutive cycles in %s", place);
+    first_lane = rnd_range(0, lane_total - 1);
+    second_lane = two_lanes ? (first_lane + rnd_range(1, lane_total - 1)) % lane_total : first_lane;
+
+    // Build sweep credit under a backlog, then idle until two sweeps follow each other
+    found = 1'b0;
+    for (int attempt = 0; attempt < 20 && !found; attempt++) begin
+      random_traffic(120, 100, -1, 0);
+      for (int cycle = 0; cycle < 12 && !found; cycle++) begin
+        step(1'b0, 0, 0, 0, sent);
+        @(posedge clk);
+        #1;
+        found = (dut.u_sweep_repeat.q[1:0] == 2'b11) && (tap_modify_valid[first_lane] === 1'b1);
+      end
+    end
+    if (!found) begin
+      fail("no two sweeps issued in consecutive cycles");
+      return;
+    end
+
+    // Drop the older sweep now and the younger one in the next cycle
+    drop_modify_sweep(first_lane, first_word, first_dropped);
+    step(1'b0, 0, 0, 0, sent);
+    @(posedge clk);
+    #1;
+    if (tap_modify_valid[second_lane] !== 1'b1) begin
+      fail($sformatf("lane %0d modify stage empty in the cycle after the first drop", second_lane));
+      return;
+    end
+    drop_modify_sweep(second_lane, second_word, second_dropped);
+    if (!two_lanes && (second_word == first_word)) begin
+      fail($sformatf("both sweeps dropped in lane %0d name word %0d", first_lane, first_word));
+    end
+
+    // Both words must be swept again in the lanes that dropped them
+    while (((visit_cycle[first_lane][first_word] <= first_dropped) ||
+            (visit_cycle[second_lane][second_word] <= second_dropped)) &&
+           (cyc < first_dropped + VISIT_BOUND)) begin
+      random_traffic(1, 60, -1, 0);
+    end
+    if (visit_cycle[first_lane][first_word] <= first_dropped) begin
+      fail($sformatf("lane %0d word %0d not swept again after its dropped sweep", first_lane,
+                     first_word));
+    end
+    if (visit_cycle[second_lane][second_word] <= second_dropped) begin
+      fail($sformatf("lane %0d word %0d not swept again after its dropped sweep", second_lane,
+                     second_word));
+    end
+    $display("voter: words %0d and %0d swept again at cycles %0d and %0d", first_word, second_word,
+             visit_cycle[first_lane][first_word], visit_cycle[second_lane][second_word]);
+    random_traffic(200, 60, -1, 0);
+    full_scan({"two sweeps dropped in ", place});
+  endtask
+
   // Resync in mid-traffic: nothing older leaves, later crossings vote from empty cells
   task automatic test_resync();
     int drops;
@@ -1877,6 +1969,8 @@ module tb_voter
 
     test_alias();
     test_dropped_sweep();
+    test_double_dropped_sweep(1'b0);
+    test_double_dropped_sweep(1'b1);
     test_resync();
     test_voted();
     if (mismatch_total != 3 * VOTED_TARGETS + 3) begin
