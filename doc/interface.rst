@@ -696,6 +696,12 @@ of every crossing c. It detects a stall when either of these holds:
   result had not reached the framer. Such a frame is sent with a segment count
   of zero and the flags and status of its crossing.
 
+Ghost removal and ranking run at the close, so a crossing that has not closed
+when its frame is sent has no surviving candidates. Its frame carries the
+CANDIDATES flag clear, whatever its cells hold, and the crossing is not
+counted in ``CANDIDATE_OVERFLOWS``. A crossing that closed and lost only its
+fit result keeps the CANDIDATES flag of its close.
+
 A crossing is live when it is at or after the first live crossing of the most
 recent reset or resync. A stall detected in crossing c makes a resync act at
 the start of crossing c + 1 and counts in ``WATCHDOG_RESYNCS`` instead of

@@ -260,6 +260,7 @@ class Checker:
         self.read_mismatches = 0
         self.held_starts = set()
         self.held_frames = 0
+        self.held_overflows = 0
 
     def fail(self, reason):
         self.failures.append(reason)
@@ -312,9 +313,9 @@ class Checker:
     def check_held_fields(self, slot, result, frame, words):
         """Compare the frame of a crossing that never closed, which has no fit result.
 
-        Whether ghost removal runs without a close is not specified, so the
-        CANDIDATES flag is not compared. Clusters of a later crossing may still
-        wait behind the held close, so its status is only bounded.
+        Ghost removal and ranking run at the close, so the CANDIDATES flag must
+        be clear. Clusters of a later crossing may still wait behind the held
+        close, so its status is only bounded.
         """
         problems = frame_problems(self.build, frame)
         if frame["bcid"] != result.bcid:
@@ -323,7 +324,7 @@ class Checker:
             problems.append(f"epoch {frame['epoch']}, expected {result.epoch & 0xF}")
         if frame["count"]:
             problems.append(f"segment count {frame['count']} without a close")
-        if (frame["flags"] ^ result.flags) & ~msf.FLAG_CANDIDATES:
+        if frame["flags"] != result.flags:
             problems.append(f"flags {msf.format_flags(frame['flags'])}, "
                             f"expected {msf.format_flags(result.flags)}")
         first = result.crossing in self.held_starts
@@ -663,6 +664,7 @@ class Checker:
               f"{len(run.frames)} frames, {len(run.truths)} truth tracks")
         schedule = self.start_schedule(model, run, index)
         self.held_frames = 0
+        self.held_overflows = 0
         self.check_reads(model, run, index)
         intake = model.intake(run.hits)
         self.late_hits = intake.late_hits
@@ -702,6 +704,7 @@ class Checker:
                 continue
             if result.held:
                 self.held_frames += 1
+                self.held_overflows += result.unclosed_overflow
                 self.frames_checked += 1
                 self.check_held_fields(slot, result, frame, words)
                 continue
@@ -748,7 +751,8 @@ class Checker:
                 results[crossing] = result
         if self.held_frames:
             print(f"check: run {index}: {self.held_frames} frames of crossings without a close "
-                  "checked without their segments")
+                  f"checked without their segments, {self.held_overflows} of them with more "
+                  "candidates than segments had they closed")
         if self.unpredictable > unpredictable:
             print(f"check: run {index}: {self.unpredictable - unpredictable} crossings overflow the hit buffer, "
                   "their segments are not compared")

@@ -849,6 +849,7 @@ class CrossingResult:
         self.hit_buffer = None
         self.predictable = True
         self.held = False
+        self.unclosed_overflow = False
         self.words = None
 
 
@@ -1345,9 +1346,12 @@ class Model:
         if cells is None:
             cells = self.vote([(number, clusters)], bank)[number]
 
-        # Collect at the close, which a held crossing never reaches
+        # Collect at the close, which a held crossing never reaches, so its frame never
+        # carries the CANDIDATES flag. Note whether a close would have set it.
         if not result.held:
             result.candidates, result.candidate_overflow = self.select_candidates(cells, bank)
+        else:
+            result.unclosed_overflow = self.select_candidates(cells, bank)[1]
         if result.candidate_overflow:
             flags |= FLAG_CANDIDATES
 

@@ -387,6 +387,12 @@ def test_held_checker():
     bad[index] = next(line for line in unheld if line.startswith("F 114 "))
     code, last = run_checker("held_segments", margin_lines, bad)
     check("checker catches segments of a held crossing", (code, last.startswith("FAIL")), (1, True))
+    flagged = msf.pack_frame(build, words["bcid"], words["epoch"], words["flags"] | msf.FLAG_CANDIDATES,
+                             words["status"], [])
+    bad[index] = "F 114 " + " ".join(f"{word:x}" for word in flagged)
+    code, last = run_checker("held_candidates", margin_lines, bad)
+    check("checker catches the CANDIDATES flag on a held crossing", (code, last.startswith("FAIL")),
+          (1, True))
 
 
 def test_vote_upsets():
