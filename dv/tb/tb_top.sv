@@ -451,31 +451,6 @@ module tb_top #(
     deposit_byte(bank, address + 1, (value >> 8) & 'hFF);
   endtask
 
-  // Send an apply on the configuration unit inputs
-  // The fast-command decoder is not built, so the pulses that it would give are forced
-  // onto msf_config. Every apply gets both pulses, because refusal is judged inside
-  // msf_config.
-  task automatic send_apply(int xing);
-    int applies;
-    int refused;
-    wait_cycle(XingCycles * xing + 3);
-    applies = counter(CntApplies);
-    refused = counter(CntAppliesRefused);
-    force dut.u_config.apply_receive = 1'b1;
-    $fdisplay(log_fd, "A %0d", xing);
-    wait_cycle(XingCycles * xing + 4);
-    release dut.u_config.apply_receive;
-    wait_cycle(XingCycles * (xing + 1) + 8);
-    force dut.u_config.apply_load = 1'b1;
-    wait_cycle(XingCycles * (xing + 2));
-    release dut.u_config.apply_load;
-    $display("tb: apply in crossing %0d, APPLIES %0d to %0d, APPLIES_REFUSED %0d to %0d", xing,
-             applies, counter(CntApplies), refused, counter(CntAppliesRefused));
-    if (counter(CntApplies) == applies && counter(CntAppliesRefused) == refused) begin
-      tb_error($sformatf("apply in crossing %0d not counted, force not honoured", xing));
-    end
-  endtask
-
   // Wait for the given cycle of the current reset
   task automatic wait_cycle(int target);
     while (int'(cycle_count) < target) @(negedge clk);
@@ -978,7 +953,6 @@ module tb_top #(
     int road_width = int'(bank_byte[0][AddrRoadWidth]);
     int slope_base;
     for (int xing = FirstTrafficXing; xing < FirstTrafficXing + crossings; xing++) begin
-      automatic int apply_at = xing;
       wait_xing(xing);
 
       // Keep the occupancy below the loss target, because queue drops would hide frames
@@ -1025,20 +999,23 @@ module tb_top #(
 
         // Accepted applies swap the shadow bank
         110, 210, 310, 410: begin
-          fork
-            send_apply(apply_at);
-          join_none
+          send_command(xing, random_range(0, 8), CodeApply);
           shadow = 1 - shadow;
+          $display("tb: apply in crossing %0d", xing);
         end
 
         // Refused apply during the drain of the apply in crossing 210
         216: begin
-          fork
-            send_apply(apply_at);
-          join_none
+          send_command(xing, random_range(0, 8), CodeApply);
+          $display("tb: apply in crossing %0d, in the drain", xing);
         end
         default: ;
       endcase
+    end
+    finish_traffic();
+    if (counter(CntApplies) != 4 || counter(CntAppliesRefused) != 1) begin
+      tb_error($sformatf("APPLIES %0d and APPLIES_REFUSED %0d, expected 4 and 1",
+                         counter(CntApplies), counter(CntAppliesRefused)));
     end
   endtask
 
