@@ -99,22 +99,37 @@ calibration pulses, resyncs and applies, and adds to the applies the crossings
 of the ``A`` records. A fit result cleared in the framer makes a frame without segments
 and, with ``WATCHDOG`` above zero, a watchdog resync 16 crossings later. The model
 takes the bank and epoch of every crossing from the applies and the ``U``
-records. The ``epoch`` test forces the apply inputs of ``msf_config``
-instead of sending the command, and it deposits bytes only into the shadow
-bank, well away from an epoch boundary or a copy. The model cannot place the end of a copy exactly, so an apply
+records. The ``epoch`` test sends its applies as fast commands, as the other
+epoch tests do, and it deposits bytes only into the shadow bank, well away
+from an epoch boundary or a copy. The model cannot place the end of a copy exactly, so an apply
 received less than 520 cycles after a drain ends fails the check.
 
-The ``watchdog_close`` test makes a crossing without a close. It forces
-``u_merge.close_now`` low once crossing 149 has closed and releases it in
+The ``watchdog_close`` tests make a crossing without a close. They force
+``u_merge.close_now`` low once crossing 149 has closed and release it in
 phase 0 of the resync crossing, so crossing 150 and every later one stay
-open. With ``WATCHDOG`` at 2 the watchdog finds 150 open in phase 0 of
-crossing 162, the resync acts at the start of 163, and the receiver model
-expects alignment frames in slots 163 to 176. No hits are sent for crossings
-151 to 162, which wait behind the held close and are discarded, so that no
-port queue fills. The run is started with ``+merge_deadline_off``, which turns
-off the merge checker's deadline assertion and nothing else. The testbench
-requires exactly one watchdog resync, no command resync, no forced close and
-no queue drop.
+open. No hits are sent for the crossings between 150 and the resync, which
+wait behind the held close and are discarded, so that no port queue fills.
+The runs are started with ``+merge_deadline_off``, which turns off the merge
+checker's deadline assertion and nothing else. The testbench requires exactly
+one watchdog resync, no command resync, no forced close and no queue drop,
+and the receiver model expects alignment frames in the 14 slots from the
+resync on.
+
+==========================  ==========  ===========================================
+Test                        WATCHDOG    Stall and resync
+==========================  ==========  ===========================================
+``watchdog_close``          2           close check in 162, resync at 163, before
+                                        the frame of 150 is due
+``watchdog_close_late``     4           close check in 164, after the frame of 150
+                                        has left, resync at 165
+``watchdog_close_slot``     8           slot check in 165 finds the frame of 150
+                                        without a fit result, resync at 166, so the
+                                        frames of 150 and 151 leave
+==========================  ==========  ===========================================
+
+In ``watchdog_close_late`` and ``watchdog_close_slot`` crossing 150 carries
+K + 2 tracks through cells far apart in slope, so that it would overflow its
+candidates if it closed. Its frame must still carry the CANDIDATES flag clear.
 
 The model reads an ``O`` record of crossing k as k and every later crossing
 before the next resync never closing, so none of them counts a candidate
@@ -122,13 +137,12 @@ overflow. With ``WATCHDOG`` = M above zero the close check finds k open in
 crossing k + 10 + M, and the slot check finds its frame without a fit result in
 crossing k + 15. The first of the two at which k is still live places the
 resync in the crossing after it, so a margin of 5 or more gives k + 16. A frame
-of a held crossing sent before that resync has no segments. The checker
-compares it without the CANDIDATES flag, because the interface specification
-does not say whether a crossing that never closes has its ghosts removed, and
-it only bounds the status of every held crossing after k, because their
-clusters may still wait in the port queues. ``watchdog_close`` runs with M at
-2, so such frames are checked only by the model self-test (``make
-test-model``).
+of a held crossing sent before that resync has no segments, and the checker
+compares its flags, the CANDIDATES flag included, and its epoch and BCID. It
+only bounds the status of every held crossing after k, because their clusters
+may still wait in the port queues. The check log reports how many held frames
+belong to crossings that would have overflowed their candidates had they
+closed.
 
 The model commits every ``S`` record into the shadow bank that is current at
 its crossing, and holds one received from the first crossing of an epoch to the
@@ -203,6 +217,10 @@ one watchdog resync, recovery after it (DR-1)
 A crossing without a close by its deadline      ``watchdog_close``, both builds
 plus the margin, exactly one watchdog
 resync, recovery after it (DR-1)
+The frame of a crossing without a close sent    ``watchdog_close_late`` and
+before the resync, placed by the close check    ``watchdog_close_slot``, both builds
+and by the slot check, CANDIDATES clear on a
+crossing that would overflow
 A close marker dropped for bad parity, alone,   merge unit test, both builds
 on one port for two crossings four apart
 under traffic, and with its port idle past
@@ -211,6 +229,10 @@ A sweep dropped in one lane's read stage        voter unit test, both builds
 under a backlog, repeated within 800 cycles,
 crossing k + 128 voting from an empty cell
 (DR-26)
+Two sweeps issued in consecutive cycles and     voter unit test, both builds
+dropped in consecutive cycles in the modify
+stage, in one lane and in two lanes, both
+words swept again within the bound
 Calibration pulses after a delay, answered by   ``calibration``, both builds (delay 5 large, 0
 the front end, a second one while pending       small)
 Apply, resync in its drain, accepted apply      ``epoch_resync``, both builds
@@ -252,6 +274,10 @@ fields (DR-5)
 Two voted registers of one unit, two port       ``upsets`` and ``dr5_upsets``, both builds
 heads and two lane stage fields in one cycle
 (DR-21)
+Two sweeps dropped in consecutive cycles, in    ``sweep_upsets``, both builds
+one lane and in two lanes, no frame changed
+Upsets in every voted register of the I2C       ``i2c_upsets``, both builds
+target during register writes and reads
 A close marker dropped for bad parity, alone    ``marker_upsets``, both builds
 and two of one port four crossings apart
 A copy of the collector's close bank flipped    collector unit test, both builds
@@ -374,6 +400,30 @@ so the flip goes onto the port's ``head_entry`` output, as a deposit when that
 output is the register itself and as a force held to the next falling edge
 otherwise. Both entries must leave their ports with bad parity, and the merge
 must report two parity drops in one cycle.
+
+The ``sweep_upsets`` test drops two voter sweeps issued in consecutive
+cycles, 40 times, alternating between one lane and two lanes, while the
+``burst`` traffic runs. The bursts keep the voter busy long enough to build
+sweep credit, so sweeps follow each other in the idle cycles after them. The
+injector waits for the two low bits of ``u_voter.u_sweep_repeat`` (sweeps
+issued one and two cycles before) to be set, flips one modify-stage field of
+the chosen lane under the older sweep, and in the next cycle one under the
+younger sweep. The hook must report both modify stages valid, and each flip
+must count once in ``PIPE_PARITY_DROPS``. A dropped sweep changes no
+crossing, so the run log names none and every frame is compared bit for bit.
+The voter unit test makes the same two drops and also checks that both words
+are swept again in the lanes that dropped them, within the visit bound.
+
+The ``i2c_upsets`` test flips one copy of a voted register of the I2C target
+every 100 to 300 cycles while it writes shadow offsets, strip mask bytes,
+cuts, a ``COEF`` entry and ``CAL_DELAY`` at 1 MHz, reads all of them back with
+the live offsets, ``ID``, ``BUILD`` and a current-address read, and writes and
+reads layer positions at 400 kHz, under hit traffic in every fourth crossing.
+The registers are taken in turn and each takes copies a, b and c on its
+successive upsets. Every byte read is compared with the testbench's own image
+and with the model, and every upset writes a ``V`` record, so ``VOTES_I2C`` and
+``VOTE_MISMATCHES`` must match the model exactly. The testbench also requires
+every register hit in all three copies and no I2C timeout.
 
 The ``marker_upsets`` test runs random traffic for 300 crossings and flips the
 parity bit of a close marker in a port queue while it waits behind the head.

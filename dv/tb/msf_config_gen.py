@@ -31,6 +31,8 @@ TESTS = (
     "watchdog_burst",
     "watchdog_stall",
     "watchdog_close",
+    "watchdog_close_late",
+    "watchdog_close_slot",
     "calibration",
     "epoch_resync",
     "regs",
@@ -43,6 +45,8 @@ TESTS = (
     "accumulator_upsets",
     "dr5_upsets",
     "marker_upsets",
+    "sweep_upsets",
+    "i2c_upsets",
 )
 
 # Bank layout offsets
@@ -75,12 +79,14 @@ COMMAND_GLOBALS = {
     "watchdog_burst": {WATCHDOG: 1},
     "watchdog_stall": {WATCHDOG: 2},
     "watchdog_close": {WATCHDOG: 2},
+    "watchdog_close_late": {WATCHDOG: 4},
+    "watchdog_close_slot": {WATCHDOG: 8},
     "calibration": {CAL_DELAY: {"large": 5, "small": 0}},
 }
 
 # Tests that start with the shadow bank equal to the live bank
 BOTH_BANKS = ("epoch", "fcmd", "epoch_resync", "regs", "reset_alone", "reset_ports", "epoch_double",
-              "epoch_partial", "epoch_rewrite")
+              "epoch_partial", "epoch_rewrite", "i2c_upsets")
 
 SLOPE_LIMIT = 8  # 1/8 strips per z unit at 45 degrees
 PITCH_Z = 32

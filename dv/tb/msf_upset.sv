@@ -454,6 +454,7 @@ module msf_upset #(
   localparam int CntEccCorrected = 10;
   localparam int CntEccUncorrectable = 11;
   localparam int CntVotesFirst = 20;
+  localparam int CntVotesI2c = 29;
   localparam int CntVotesLast = 30;
   localparam int NumCounters = 32;
 
@@ -508,6 +509,14 @@ module msf_upset #(
   int stage_pairs = 0;
   logic head_value_0;
   logic head_value_1;
+
+  // Sweeps dropped in consecutive cycles, in one lane and in two
+  int sweep_doubles[2] = '{0, 0};
+  int sweep_doubles_missed = 0;
+
+  // Voted registers of the I2C target, flipped while registers are accessed
+  bit i2c_stop = 0;
+  int i2c_members[$];
 
   // Close markers dropped for bad parity
   int marker_xing[$];
@@ -1468,6 +1477,107 @@ module msf_upset #(
     if (pairs_apart == 0) problem("no two markers of one port four crossings apart were dropped");
   endtask
 
+  // Drop two sweeps issued in consecutive cycles, in consecutive cycles, in one voter lane or in
+  // two. The sweep repeat report marks the sweeps issued one and two cycles before, so when both
+  // are marked the older sweep is in the modify stage, and the younger one follows it there one
+  // cycle later. Each flip takes a modify-stage field and must count once, and no crossing is
+  // named because a dropped sweep changes no frame.
+  task automatic upset_sweeps(bit two_lanes, int tries);
+    string lane_names[2] = '{"one lane", "two lanes"};
+    int lane[2];
+    int field;
+    int cycle;
+    lane[0] = $urandom % NUM_SLOPES;
+    lane[1] = two_lanes ? (lane[0] + 1 + $urandom % (NUM_SLOPES - 1)) % NUM_SLOPES : lane[0];
+    if (msf_upset_pkg::lane_path.size() != NUM_SLOPES) begin
+      problem($sformatf("%0d voter lanes found, %0d expected", msf_upset_pkg::lane_path.size(),
+                        NUM_SLOPES));
+      return;
+    end
+
+    // Wait for two sweeps in a row
+    for (int attempt = 0; attempt < tries; attempt++) begin
+      @(posedge clk);
+      #1;
+      if (tb_top.dut.u_voter.u_sweep_repeat.q[1:0] != 2'b11) continue;
+      cycle = int'(cycle_count);
+
+      // Flip the older sweep now and the younger one in the next cycle
+      for (int drop = 0; drop < 2; drop++) begin
+        if (drop == 1) begin
+          @(posedge clk);
+          #1;
+        end
+        field = 6 + $urandom % 8;
+        msf_upset_pkg::pending_lane_field[0] = field;
+        msf_upset_pkg::pending_lane_bit[0] = $urandom % 64;
+        msf_upset_pkg::pending_lane[0] = lane[drop];
+        @(negedge clk);
+        #1;
+        if (msf_upset_pkg::pending_lane[0] != -1) begin
+          msf_upset_pkg::pending_lane[0] = -1;
+          problem("lane stage upset not taken by its hook");
+          return;
+        end
+        stages_injected++;
+        $fdisplay(log_fd, "Y %0d", CntPipeParity);
+        if (msf_upset_pkg::lane_stage[0] != 1 || msf_upset_pkg::lane_stage_valid[0] !== 1'b1) begin
+          problem($sformatf("cycle %0d lane %0d field %0d: modify stage held no sweep", cycle + drop,
+                            lane[drop], field));
+        end
+      end
+      sweep_doubles[two_lanes]++;
+      $display("upset: cycle %0d sweeps dropped in consecutive cycles in %s, lanes %0d and %0d",
+               cycle, lane_names[two_lanes], lane[0], lane[1]);
+      return;
+    end
+    sweep_doubles_missed++;
+  endtask
+
+  // Flip one copy of a voted register of the I2C target every few hundred cycles until told to
+  // stop. Each register takes copy a, b and c in turn.
+  task automatic inject_i2c(int spacing);
+    int index;
+    int copy;
+    int cycle;
+    int turn = 0;
+    begin_mode("i2c_upsets");
+    list_spec_voted();
+    check_enrolled();
+    i2c_members.delete();
+    foreach (msf_upset_pkg::voted_path[i]) begin
+      if (register_unit(msf_upset_pkg::voted_path[i]) == CntVotesI2c) i2c_members.push_back(i);
+    end
+    plan_voted();
+    $display("upset: i2c_upsets, %0d voted registers of the I2C target, one upset every %0d to %0d cycles",
+             i2c_members.size(), spacing / 2, 3 * spacing / 2);
+    if (i2c_members.size() == 0) begin
+      problem("no voted register of the I2C target enrolled");
+      return;
+    end
+    while (!i2c_stop) begin
+      repeat (spacing / 2 + $urandom % (spacing + 1)) @(negedge clk);
+      if (i2c_stop) break;
+      index = i2c_members[turn%i2c_members.size()];
+      copy = voted_hits[index] % 3;
+      turn++;
+      @(posedge clk);
+      #1;
+      cycle = int'(cycle_count);
+      msf_upset_pkg::pending_copy[0] = copy;
+      msf_upset_pkg::pending_bit[0] = $urandom % msf_upset_pkg::voted_width[index];
+      msf_upset_pkg::pending_register[0] = index;
+      wait_slots(msf_upset_pkg::voted_path[index]);
+      voted_hits[index]++;
+      copy_hits[index] |= 1 << copy;
+      voted_injected++;
+      votes_expected[CntVotesI2c]++;
+      $fdisplay(log_fd, "V %0d %0d %0d", cycle, CntVotesI2c, index);
+    end
+    $display("upset: %0d upsets in the I2C target by crossing %0d", voted_injected,
+             int'(cycle_count) / XingCycles);
+  endtask
+
   // Inject upsets of one kind, spread evenly over a range of cycles
   task automatic inject(string name, int count, int first_cycle, int last_cycle);
     int coef_ram;
@@ -1527,6 +1637,7 @@ module msf_upset #(
           if (upset % 10 == 4) upset_heads(step - SpacingCycles);
           if (upset % 10 == 9) upset_stages(1);
         end
+        "sweep_upsets": upset_sweeps(upset % 2, step - SpacingCycles);
         default: problem($sformatf("no injection for %s", name));
       endcase
       if (upset % 250 == 0) begin
@@ -1750,6 +1861,32 @@ module msf_upset #(
       check_entries(reached);
       if (seen != reached) problem("QUEUE_PARITY_DROPS differs from the flipped markers that reached the merge");
       check_markers();
+    end else if (mode == "sweep_upsets") begin
+      seen = counter(CntPipeParity) - counters_before[CntPipeParity];
+      $display("upset: %0d sweeps dropped in pairs, %0d pairs in one lane, %0d in two lanes, %0d waits found no two sweeps, PIPE_PARITY_DROPS %0d",
+               stages_injected, sweep_doubles[0], sweep_doubles[1], sweep_doubles_missed, seen);
+      if (seen != stages_injected) problem("PIPE_PARITY_DROPS differs from the sweeps dropped");
+      if (sweep_doubles[0] == 0) problem("no two sweeps were dropped in one lane");
+      if (sweep_doubles[1] == 0) problem("no two sweeps were dropped in two lanes");
+    end else if (mode == "i2c_upsets") begin
+      foreach (i2c_members[member]) begin
+        if (copy_hits[i2c_members[member]] != 7) begin
+          problem($sformatf("%s took upsets in copies %b only",
+                            register_path(msf_upset_pkg::voted_path[i2c_members[member]]),
+                            3'(copy_hits[i2c_members[member]])));
+        end
+      end
+      seen = counter(CntVotesI2c) - counters_before[CntVotesI2c];
+      $display("upset: %0d upsets in %0d registers, VOTES_I2C %0d, VOTE_MISMATCHES %0d", voted_injected,
+               i2c_members.size(), seen, counter(CntVoteMismatches) - counters_before[CntVoteMismatches]);
+      if (seen != voted_injected) problem("VOTES_I2C differs from the upsets injected");
+      if (counter(CntVoteMismatches) - counters_before[CntVoteMismatches] != voted_injected) begin
+        problem("VOTE_MISMATCHES differs from the upsets injected");
+      end
+      if (msf_upset_pkg::differences_seen - differences_before != voted_injected) begin
+        problem($sformatf("voted copies differed in %0d cycles, %0d upsets injected",
+                          msf_upset_pkg::differences_seen - differences_before, voted_injected));
+      end
     end else if (mode == "accumulator_upsets") begin
       $display("upset: %0d cells owned by an open crossing, CELL_PARITY_ERRORS %0d", cells_owned,
                counter(CntCellParity));

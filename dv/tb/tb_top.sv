@@ -1312,12 +1312,26 @@ module tb_top #(
     end
   end
 
+  // Queue more well-separated cell tracks than a frame holds, so that the crossing would
+  // overflow its candidates if it closed
+  function automatic void send_overflow_tracks(int xing);
+    int tracks = NUM_SEGMENTS + 2;
+    int slope_bin;
+    for (int track = 0; track < tracks; track++) begin
+      slope_bin = 1 + track * (NUM_SLOPES / tracks);
+      send_cell_track(xing, slope_bin, inner_bin(slope_bin), 16,
+                      XingCycles * xing + random_range(0, 3 * XingCycles), 1);
+    end
+  endfunction
+
   // Test: a crossing without a close by its deadline plus the margin is a stall, and the
-  // watchdog resyncs once
+  // watchdog resyncs once. With a margin of 4 or more the frame of the held crossing leaves
+  // before the resync, and from a margin of 5 on the slot check places the resync.
   task automatic test_watchdog_close();
     int held = 150;
     int resync = held + CloseWatchdogXings + watchdog_margin;
     if (watchdog_margin == 0) tb_error("watchdog_close needs WATCHDOG above zero");
+    if (resync > held + FrameDelay + 2) resync = held + FrameDelay + 2;
     for (int xing = FirstTrafficXing; xing < FirstTrafficXing + crossings; xing++) begin
       wait_xing(xing);
       if (xing == held - 1) begin
@@ -1330,7 +1344,8 @@ module tb_top #(
 
       // Send nothing for the crossings that wait behind the held close
       if (xing > held && xing < resync) continue;
-      if (xing % 2 == 0 || xing == held) send_track(xing, NUM_LAYERS / 4, 0, 1);
+      if (xing == held && resync > held + FrameDelay) send_overflow_tracks(xing);
+      else if (xing % 2 == 0 || xing == held) send_track(xing, NUM_LAYERS / 4, 0, 1);
       send_layer_noise(xing, 1);
       if (xing == resync + 1) begin
         $display("tb: crossing %0d, WATCHDOG_RESYNCS %0d, RESYNCS %0d", xing,
@@ -1836,6 +1851,68 @@ module tb_top #(
     $display("tb: %0d bytes read back through the pins", pin_bytes_checked);
   endtask
 
+  // Test: upsets in the voted registers of the I2C target while registers are written and read
+  // over the pins, with hit traffic. Every byte read is compared with the image here and with
+  // the model, and every write is read back.
+  localparam integer I2cUpsetSpacing = 200;
+
+  task automatic test_i2c_upsets();
+    int slope_base = NUM_SLOPES / 2 + 1;
+    int offset_address = AddrOffset + 2 * (64 * (NUM_LAYERS - 2) + slope_base);
+    int mask_address = AddrMask + 64 * 1 + 4;
+    int coef_address = AddrCoef + 16 * (NUM_MASKS - 5);
+    byte_list_t data;
+
+    start_pin_traffic(4);
+    fork
+      u_upset.inject_i2c(I2cUpsetSpacing);
+    join_none
+
+    // Write a sample of the shadow tables and cuts at 1 MHz
+    u_i2c.set_speed(1000);
+    shadow_write(offset_address, {value_bytes(offset_value(1 - live_bank, NUM_LAYERS - 2, slope_base) + 16, 2),
+                                  value_bytes(offset_value(1 - live_bank, NUM_LAYERS - 2, slope_base + 1) - 16, 2)});
+    shadow_write(mask_address, value_bytes($urandom, 3));
+    shadow_write(AddrRoadWidth, {bank_byte[1-live_bank][AddrRoadWidth] + 8'd8,
+                                 bank_byte[1-live_bank][AddrMinLayers]});
+    data.delete();
+    for (int index = 0; index < 16; index++) data.push_back(8'($urandom));
+    shadow_write(coef_address, data);
+    pin_write(AddrCalPin, value_bytes('h21, 1));
+
+    // Read everything back, and the live bank and identity beside it
+    shadow_expect(offset_address, 4, "offsets");
+    shadow_expect(mask_address, 3, "strip mask");
+    shadow_expect(AddrRoadWidth, 2, "road width and minimum layers");
+    shadow_expect(coef_address, 16, "coefficient entry");
+    live_expect(offset_address, 4, "offsets");
+    pin_expect(AddrId, {value_bytes(16'h5346, 2), (NUM_LAYERS == 8) ? 8'h00 : 8'h01}, "ID and BUILD");
+    pin_expect(AddrCalPin, value_bytes('h21, 1), "CAL_DELAY");
+    pin_expect_current(value_bytes(0, 1), "WATCHDOG from the current address");
+
+    // Write and read at 400 kHz
+    u_i2c.set_speed(400);
+    shadow_write(AddrZ + 1, value_bytes(bank_byte[1-live_bank][AddrZ+1] + 8'd2, 1));
+    shadow_expect(AddrZ, 3, "layer positions at 400 kHz");
+    u_i2c.set_speed(1000);
+
+    u_upset.i2c_stop = 1;
+    pin_traffic_on = 0;
+    finish_traffic();
+    if (counter(CntI2cTimeouts) != 0) tb_error($sformatf("I2C_TIMEOUTS %0d", counter(CntI2cTimeouts)));
+    $display("tb: %0d bytes read back through the pins", pin_bytes_checked);
+  endtask
+
+  // Test: two voter sweeps dropped in consecutive cycles during end-of-window bursts, which
+  // build the sweep credit that lets sweeps follow each other
+  task automatic test_sweep_upsets();
+    fork
+      test_burst();
+      u_upset.inject("sweep_upsets", 40, XingCycles * (FirstTrafficXing + 2),
+                     XingCycles * (FirstTrafficXing + crossings - 8));
+    join
+  endtask
+
   // Check the ports in reset and during initialization in the register and reset tests
   int reset_cycles = 0;
   bit check_reset_ports = 0;
@@ -2203,7 +2280,8 @@ module tb_top #(
       "reset_mid": crossings = 200;
       "epoch": crossings = 430;
       "bcr_move", "orbit", "calibration", "epoch_resync", "watchdog_burst": crossings = 420;
-      "watchdog_stall", "watchdog_close": crossings = 300;
+      "watchdog_stall", "watchdog_close", "watchdog_close_late", "watchdog_close_slot":
+      crossings = 300;
       "resync": crossings = 600;
       "upsets", "accumulator_upsets", "dr5_upsets": crossings = 2500;
       "marker_upsets": crossings = 300;
@@ -2280,10 +2358,12 @@ module tb_top #(
       "resync": fork test_resync(); join
       "watchdog_burst": fork test_watchdog_burst(); join
       "watchdog_stall": fork test_watchdog_stall(); join
-      "watchdog_close": fork test_watchdog_close(); join
+      "watchdog_close", "watchdog_close_late", "watchdog_close_slot": fork test_watchdog_close(); join
       "calibration": fork test_calibration(); join
       "epoch_resync": fork test_epoch_resync(); join
       "marker_upsets": fork test_marker_upsets(); join
+      "sweep_upsets": fork test_sweep_upsets(); join
+      "i2c_upsets": fork test_i2c_upsets(); join
       "upsets", "accumulator_upsets", "dr5_upsets": begin
         fork
           test_random();

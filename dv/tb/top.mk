@@ -8,6 +8,8 @@ TOP_PARAMS_small := $(SMALL_PARAMS)
 
 # Plusargs that a test adds to its run, by test name
 TOP_PLUSARGS_watchdog_close := +merge_deadline_off
+TOP_PLUSARGS_watchdog_close_late := +merge_deadline_off
+TOP_PLUSARGS_watchdog_close_slot := +merge_deadline_off
 
 # Short runs in make test, as build:test:seed
 TOP_TESTS := \
@@ -30,12 +32,16 @@ TOP_TESTS := \
   large:watchdog_burst:1 small:watchdog_burst:1 \
   large:watchdog_stall:1 small:watchdog_stall:1 \
   large:watchdog_close:1 small:watchdog_close:1 \
+  large:watchdog_close_late:1 small:watchdog_close_late:1 \
+  large:watchdog_close_slot:1 small:watchdog_close_slot:1 \
   large:calibration:1 small:calibration:1 \
   large:epoch_resync:1 small:epoch_resync:1 \
   large:upsets:1 small:upsets:1 \
   large:accumulator_upsets:1 small:accumulator_upsets:1 \
   large:dr5_upsets:1 small:dr5_upsets:1 \
   large:marker_upsets:1 small:marker_upsets:1 \
+  large:sweep_upsets:1 small:sweep_upsets:1 \
+  large:i2c_upsets:1 small:i2c_upsets:1 \
   large:regs:1 small:regs:1 \
   large:reset_alone:1 small:reset_alone:1 \
   large:reset_ports:1 small:reset_ports:1 \

@@ -159,10 +159,6 @@ reports them without failing. Nothing here fails CI.
 - The collector lanes' offer valid and slot valid bits are not voted. An
   upset there adds or removes one candidate of the crossing that next uses
   that slot bank.
-- The voter's repeat of a dropped sweep was tested for one upset. Two sweeps
-  dropped in consecutive cycles step the visit address back from an address
-  that has already stepped back, which should only repeat extra sweeps, but
-  no test does that.
 - The intake's capture, request and cluster stages do not vote the hit's
   valid bit, layer or strip, so an upset there can change, add or remove one
   hit.
@@ -185,7 +181,6 @@ reports them without failing. Nothing here fails CI.
 - `scripts/mutants.py` keeps its copies and proofs under `build/` whatever
   `BUILD` is set to, so two planted-fault runs in one checkout with
   different `BUILD` folders share those copies.
-- The I2C target has no upset-injection test of its own.
 - `regs` samples each table instead of reading it whole, because one byte at
   1 MHz costs 3,240 cycles, about a second of simulation in the large build.
   It is still the longest top-level test, at 346 s of CPU in the large build
@@ -198,19 +193,14 @@ reports them without failing. Nothing here fails CI.
   testbench checks.
 - `watchdog_stall` makes its stall by clearing one fit result in the framer's
   voted entry-valid register (all three copies) after the result arrives and
-  before its frame is built. `watchdog_close` makes a crossing without a close
-  by forcing the merge's close decision low, and runs with the merge
-  checker's deadline assertion turned off (`+merge_deadline_off`), so that
-  run does not check the deadline of any crossing.
-- `watchdog_close` runs only with `WATCHDOG` at 2, so its resync comes from
-  the close check before the frame of the held crossing is due. The model's
-  rules for a margin of 4 or more, where that frame is sent without segments
-  and the slot check can place the resync, run only in `make test-model`. The
-  interface specification does not say whether such a frame carries the
-  CANDIDATES flag, so the checker leaves that flag uncompared. The model ends
-  a hold at the next resync, whereas the testbench releases its force only
-  in the crossing of the expected watchdog resync, so a command resync
-  inside a hold would fail the model check.
+  before its frame is built. The three `watchdog_close` tests make a crossing
+  without a close by forcing the merge's close decision low, and run with the
+  merge checker's deadline assertion turned off (`+merge_deadline_off`), so
+  those runs do not check the deadline of any crossing.
+- The model ends a hold of the closes at the next resync, whereas the
+  testbench releases its force only in the crossing of the expected watchdog
+  resync, so a command resync inside a hold would fail the model check. No
+  test sends one.
 - The voter takes one vote cycle in four once its sweep credit reaches its
   limit, so sustained traffic above three clusters in four cycles for more
   than about 250 cycles loses vote capacity. Poisson mean 6 never reaches that
