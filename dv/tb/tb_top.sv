@@ -1313,14 +1313,23 @@ module tb_top #(
   end
 
   // Queue more well-separated cell tracks than a frame holds, so that the crossing would
-  // overflow its candidates if it closed
+  // overflow its candidates if it closed. Each track takes every second layer and the tracks
+  // are spread over the window, because a full burst would hold back the closes of the
+  // crossings before it.
   function automatic void send_overflow_tracks(int xing);
     int tracks = NUM_SEGMENTS + 2;
     int slope_bin;
+    int bin;
+    int position;
     for (int track = 0; track < tracks; track++) begin
       slope_bin = 1 + track * (NUM_SLOPES / tracks);
-      send_cell_track(xing, slope_bin, inner_bin(slope_bin), 16,
-                      XingCycles * xing + random_range(0, 3 * XingCycles), 1);
+      bin = inner_bin(slope_bin);
+      for (int layer = track % 2; layer < NUM_LAYERS; layer += 2) begin
+        position = offset_table[layer][slope_bin] + 32 * bin + 16;
+        position = position - (((position % 8) + 8) % 8);
+        send_cluster(xing, layer, position / 8, position / 8,
+                     XingCycles * xing + 6 * track + random_range(0, 5));
+      end
     end
   endfunction
 
@@ -1344,8 +1353,11 @@ module tb_top #(
 
       // Send nothing for the crossings that wait behind the held close
       if (xing > held && xing < resync) continue;
-      if (xing == held && resync > held + FrameDelay) send_overflow_tracks(xing);
-      else if (xing % 2 == 0 || xing == held) send_track(xing, NUM_LAYERS / 4, 0, 1);
+      if (resync > held + FrameDelay && xing >= held - 3 && xing <= held) begin
+        if (xing == held) send_overflow_tracks(xing);
+      end else if (xing % 2 == 0 || xing == held) begin
+        send_track(xing, NUM_LAYERS / 4, 0, 1);
+      end
       send_layer_noise(xing, 1);
       if (xing == resync + 1) begin
         $display("tb: crossing %0d, WATCHDOG_RESYNCS %0d, RESYNCS %0d", xing,
