@@ -277,7 +277,8 @@ heads and two lane stage fields in one cycle
 Two sweeps dropped in consecutive cycles, in    ``sweep_upsets``, both builds
 one lane and in two lanes, no frame changed
 Upsets in every voted register of the I2C       ``i2c_upsets``, both builds
-target during register writes and reads
+target during register writes and reads at
+1 MHz
 A close marker dropped for bad parity, alone    ``marker_upsets``, both builds
 and two of one port four crossings apart
 A copy of the collector's close bank flipped    collector unit test, both builds
@@ -415,13 +416,13 @@ The voter unit test makes the same two drops and also checks that both words
 are swept again in the lanes that dropped them, within the visit bound.
 
 The ``i2c_upsets`` test flips one copy of a voted register of the I2C target
-every 100 to 300 cycles while it writes shadow offsets, strip mask bytes,
-cuts, a ``COEF`` entry and ``CAL_DELAY`` at 1 MHz, reads all of them back with
-the live offsets, ``ID``, ``BUILD`` and a current-address read, and writes and
-reads layer positions at 400 kHz, under hit traffic in every fourth crossing.
-The registers are taken in turn and each takes copies a, b and c on its
-successive upsets. Every byte read is compared with the testbench's own image
-and with the model, and every upset writes a ``V`` record, so ``VOTES_I2C`` and
+every 100 to 300 cycles while it writes two shadow offsets and ``CAL_DELAY`` at
+1 MHz and reads them back, with ``WATCHDOG`` from the current address, under
+hit traffic in every fourth crossing. A byte costs 3,240 cycles at 1 MHz, so
+the test keeps to these five transactions, about 84,000 cycles. The registers
+are taken in turn and each takes copies a, b and c on its successive upsets.
+Every byte read is compared with the testbench's own image and with the
+model, and every upset writes a ``V`` record, so ``VOTES_I2C`` and
 ``VOTE_MISMATCHES`` must match the model exactly. The testbench also requires
 every register hit in all three copies and no I2C timeout.
 

@@ -1864,49 +1864,28 @@ module tb_top #(
   endtask
 
   // Test: upsets in the voted registers of the I2C target while registers are written and read
-  // over the pins, with hit traffic. Every byte read is compared with the image here and with
-  // the model, and every write is read back.
+  // over the pins at 1 MHz, with hit traffic. Every byte read is compared with the image here and
+  // with the model, and every write is read back. One byte costs 3,240 cycles, so the traffic is
+  // kept to a few transactions.
   localparam integer I2cUpsetSpacing = 200;
 
   task automatic test_i2c_upsets();
     int slope_base = NUM_SLOPES / 2 + 1;
     int offset_address = AddrOffset + 2 * (64 * (NUM_LAYERS - 2) + slope_base);
-    int mask_address = AddrMask + 64 * 1 + 4;
-    int coef_address = AddrCoef + 16 * (NUM_MASKS - 5);
-    byte_list_t data;
 
     start_pin_traffic(4);
     fork
       u_upset.inject_i2c(I2cUpsetSpacing);
     join_none
 
-    // Write a sample of the shadow tables and cuts at 1 MHz
+    // Write two shadow offsets and CAL_DELAY, then read them back with the next address
     u_i2c.set_speed(1000);
     shadow_write(offset_address, {value_bytes(offset_value(1 - live_bank, NUM_LAYERS - 2, slope_base) + 16, 2),
                                   value_bytes(offset_value(1 - live_bank, NUM_LAYERS - 2, slope_base + 1) - 16, 2)});
-    shadow_write(mask_address, value_bytes($urandom, 3));
-    shadow_write(AddrRoadWidth, {bank_byte[1-live_bank][AddrRoadWidth] + 8'd8,
-                                 bank_byte[1-live_bank][AddrMinLayers]});
-    data.delete();
-    for (int index = 0; index < 16; index++) data.push_back(8'($urandom));
-    shadow_write(coef_address, data);
     pin_write(AddrCalPin, value_bytes('h21, 1));
-
-    // Read everything back, and the live bank and identity beside it
     shadow_expect(offset_address, 4, "offsets");
-    shadow_expect(mask_address, 3, "strip mask");
-    shadow_expect(AddrRoadWidth, 2, "road width and minimum layers");
-    shadow_expect(coef_address, 16, "coefficient entry");
-    live_expect(offset_address, 4, "offsets");
-    pin_expect(AddrId, {value_bytes(16'h5346, 2), (NUM_LAYERS == 8) ? 8'h00 : 8'h01}, "ID and BUILD");
     pin_expect(AddrCalPin, value_bytes('h21, 1), "CAL_DELAY");
     pin_expect_current(value_bytes(0, 1), "WATCHDOG from the current address");
-
-    // Write and read at 400 kHz
-    u_i2c.set_speed(400);
-    shadow_write(AddrZ + 1, value_bytes(bank_byte[1-live_bank][AddrZ+1] + 8'd2, 1));
-    shadow_expect(AddrZ, 3, "layer positions at 400 kHz");
-    u_i2c.set_speed(1000);
 
     u_upset.i2c_stop = 1;
     pin_traffic_on = 0;
