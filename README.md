@@ -197,6 +197,13 @@ reports them without failing. Nothing here fails CI.
   without a close by forcing the merge's close decision low, and run with the
   merge checker's deadline assertion turned off (`+merge_deadline_off`), so
   those runs do not check the deadline of any crossing.
+- `watchdog_close_slot` fails in both builds (`TOP_KNOWN_FAILING`). With
+  `WATCHDOG` at 8 and every close held back from crossing 150, the frame of
+  150 leaves in crossing 164 without a fit result, so the slot check in phase
+  0 of 165 must find a stall and a watchdog resync must act at 166. The block
+  makes no resync there (`WATCHDOG_RESYNCS` is 0 in crossing 167) and sends a
+  data frame in slot 166. The testbench then releases the held closes, and
+  the framer checker's `a_cand_window` fails on the late close of 150.
 - The model ends a hold of the closes at the next resync, whereas the
   testbench releases its force only in the crossing of the expected watchdog
   resync, so a command resync inside a hold would fail the model check. No
