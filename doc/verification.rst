@@ -120,8 +120,8 @@ Test                        WATCHDOG    Stall and resync
 ==========================  ==========  ===========================================
 ``watchdog_close``          2           close check in 162, resync at 163, before
                                         the frame of 150 is due
-``watchdog_close_late``     4           close check in 164, after the frame of 150
-                                        has left, resync at 165
+``watchdog_close_late``     4           close check in 164, the crossing in which
+                                        the frame of 150 leaves, resync at 165
 ``watchdog_close_slot``     8           slot check in 165 finds the frame of 150
                                         without a fit result, resync at 166, so the
                                         frames of 150 and 151 leave
