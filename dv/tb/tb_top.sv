@@ -477,31 +477,6 @@ module tb_top #(
     deposit_byte(bank, address + 1, (value >> 8) & 'hFF);
   endtask
 
-  // Send an apply on the configuration unit inputs
-  // The fast-command decoder is not built, so the pulses that it would give are forced
-  // onto msf_config. Every apply gets both pulses, because refusal is judged inside
-  // msf_config.
-  task automatic send_apply(int xing);
-    int applies;
-    int refused;
-    wait_cycle(XingCycles * xing + 3);
-    applies = counter(CntApplies);
-    refused = counter(CntAppliesRefused);
-    force dut.u_config.apply_receive = 1'b1;
-    $fdisplay(log_fd, "A %0d", xing);
-    wait_cycle(XingCycles * xing + 4);
-    release dut.u_config.apply_receive;
-    wait_cycle(XingCycles * (xing + 1) + 8);
-    force dut.u_config.apply_load = 1'b1;
-    wait_cycle(XingCycles * (xing + 2));
-    release dut.u_config.apply_load;
-    $display("tb: apply in crossing %0d, APPLIES %0d to %0d, APPLIES_REFUSED %0d to %0d", xing,
-             applies, counter(CntApplies), refused, counter(CntAppliesRefused));
-    if (counter(CntApplies) == applies && counter(CntAppliesRefused) == refused) begin
-      tb_error($sformatf("apply in crossing %0d not counted, force not honoured", xing));
-    end
-  endtask
-
   // Wait for the given cycle of the current reset
   task automatic wait_cycle(int target);
     while (int'(cycle_count) < target) @(negedge clk);
@@ -1004,7 +979,6 @@ module tb_top #(
     int road_width = int'(bank_byte[0][AddrRoadWidth]);
     int slope_base;
     for (int xing = FirstTrafficXing; xing < FirstTrafficXing + crossings; xing++) begin
-      automatic int apply_at = xing;
       wait_xing(xing);
 
       // Keep the occupancy below the loss target, because queue drops would hide frames
@@ -1051,20 +1025,23 @@ module tb_top #(
 
         // Accepted applies swap the shadow bank
         110, 210, 310, 410: begin
-          fork
-            send_apply(apply_at);
-          join_none
+          send_command(xing, random_range(0, 8), CodeApply);
           shadow = 1 - shadow;
+          $display("tb: apply in crossing %0d", xing);
         end
 
         // Refused apply during the drain of the apply in crossing 210
         216: begin
-          fork
-            send_apply(apply_at);
-          join_none
+          send_command(xing, random_range(0, 8), CodeApply);
+          $display("tb: apply in crossing %0d, in the drain", xing);
         end
         default: ;
       endcase
+    end
+    finish_traffic();
+    if (counter(CntApplies) != 4 || counter(CntAppliesRefused) != 1) begin
+      tb_error($sformatf("APPLIES %0d and APPLIES_REFUSED %0d, expected 4 and 1",
+                         counter(CntApplies), counter(CntAppliesRefused)));
     end
   endtask
 
@@ -1361,12 +1338,35 @@ module tb_top #(
     end
   end
 
+  // Queue more well-separated cell tracks than a frame holds, so that the crossing would
+  // overflow its candidates if it closed. Each track takes every second layer and the tracks
+  // are spread over the window, because a full burst would hold back the closes of the
+  // crossings before it.
+  function automatic void send_overflow_tracks(int xing);
+    int tracks = NUM_SEGMENTS + 2;
+    int slope_bin;
+    int bin;
+    int position;
+    for (int track = 0; track < tracks; track++) begin
+      slope_bin = 1 + track * (NUM_SLOPES / tracks);
+      bin = inner_bin(slope_bin);
+      for (int layer = track % 2; layer < NUM_LAYERS; layer += 2) begin
+        position = offset_table[layer][slope_bin] + 32 * bin + 16;
+        position = position - (((position % 8) + 8) % 8);
+        send_cluster(xing, layer, position / 8, position / 8,
+                     XingCycles * xing + 6 * track + random_range(0, 5));
+      end
+    end
+  endfunction
+
   // Test: a crossing without a close by its deadline plus the margin is a stall, and the
-  // watchdog resyncs once
+  // watchdog resyncs once. With a margin of 4 or more the frame of the held crossing leaves
+  // before the resync, and from a margin of 5 on the slot check places the resync.
   task automatic test_watchdog_close();
     int held = 150;
     int resync = held + CloseWatchdogXings + watchdog_margin;
     if (watchdog_margin == 0) tb_error("watchdog_close needs WATCHDOG above zero");
+    if (resync > held + FrameDelay + 2) resync = held + FrameDelay + 2;
     for (int xing = FirstTrafficXing; xing < FirstTrafficXing + crossings; xing++) begin
       wait_xing(xing);
       if (xing == held - 1) begin
@@ -1379,7 +1379,11 @@ module tb_top #(
 
       // Send nothing for the crossings that wait behind the held close
       if (xing > held && xing < resync) continue;
-      if (xing % 2 == 0 || xing == held) send_track(xing, NUM_LAYERS / 4, 0, 1);
+      if (resync > held + FrameDelay && xing >= held - 3 && xing <= held) begin
+        if (xing == held) send_overflow_tracks(xing);
+      end else if (xing % 2 == 0 || xing == held) begin
+        send_track(xing, NUM_LAYERS / 4, 0, 1);
+      end
       send_layer_noise(xing, 1);
       if (xing == resync + 1) begin
         $display("tb: crossing %0d, WATCHDOG_RESYNCS %0d, RESYNCS %0d", xing,
@@ -1885,6 +1889,47 @@ module tb_top #(
     $display("tb: %0d bytes read back through the pins", pin_bytes_checked);
   endtask
 
+  // Test: upsets in the voted registers of the I2C target while registers are written and read
+  // over the pins at 1 MHz, with hit traffic. Every byte read is compared with the image here and
+  // with the model, and every write is read back. One byte costs 3,240 cycles, so the traffic is
+  // kept to a few transactions.
+  localparam integer I2cUpsetSpacing = 200;
+
+  task automatic test_i2c_upsets();
+    int slope_base = NUM_SLOPES / 2 + 1;
+    int offset_address = AddrOffset + 2 * (64 * (NUM_LAYERS - 2) + slope_base);
+
+    start_pin_traffic(4);
+    fork
+      u_upset.inject_i2c(I2cUpsetSpacing);
+    join_none
+
+    // Write two shadow offsets and CAL_DELAY, then read them back with the next address
+    u_i2c.set_speed(1000);
+    shadow_write(offset_address, {value_bytes(offset_value(1 - live_bank, NUM_LAYERS - 2, slope_base) + 16, 2),
+                                  value_bytes(offset_value(1 - live_bank, NUM_LAYERS - 2, slope_base + 1) - 16, 2)});
+    pin_write(AddrCalPin, value_bytes('h21, 1));
+    shadow_expect(offset_address, 4, "offsets");
+    pin_expect(AddrCalPin, value_bytes('h21, 1), "CAL_DELAY");
+    pin_expect_current(value_bytes(0, 1), "WATCHDOG from the current address");
+
+    u_upset.i2c_stop = 1;
+    pin_traffic_on = 0;
+    finish_traffic();
+    if (counter(CntI2cTimeouts) != 0) tb_error($sformatf("I2C_TIMEOUTS %0d", counter(CntI2cTimeouts)));
+    $display("tb: %0d bytes read back through the pins", pin_bytes_checked);
+  endtask
+
+  // Test: two voter sweeps dropped in consecutive cycles during end-of-window bursts, which
+  // build the sweep credit that lets sweeps follow each other
+  task automatic test_sweep_upsets();
+    fork
+      test_burst();
+      u_upset.inject("sweep_upsets", 40, XingCycles * (FirstTrafficXing + 2),
+                     XingCycles * (FirstTrafficXing + crossings - 8));
+    join
+  endtask
+
   // Check the ports in reset and during initialization in the register and reset tests
   int reset_cycles = 0;
   bit check_reset_ports = 0;
@@ -2252,7 +2297,8 @@ module tb_top #(
       "reset_mid": crossings = 200;
       "epoch": crossings = 430;
       "bcr_move", "orbit", "calibration", "epoch_resync", "watchdog_burst": crossings = 420;
-      "watchdog_stall", "watchdog_close": crossings = 300;
+      "watchdog_stall", "watchdog_close", "watchdog_close_late", "watchdog_close_slot":
+      crossings = 300;
       "resync": crossings = 600;
       "upsets", "accumulator_upsets", "dr5_upsets": crossings = 2500;
       "marker_upsets": crossings = 300;
@@ -2329,10 +2375,12 @@ module tb_top #(
       "resync": fork test_resync(); join
       "watchdog_burst": fork test_watchdog_burst(); join
       "watchdog_stall": fork test_watchdog_stall(); join
-      "watchdog_close": fork test_watchdog_close(); join
+      "watchdog_close", "watchdog_close_late", "watchdog_close_slot": fork test_watchdog_close(); join
       "calibration": fork test_calibration(); join
       "epoch_resync": fork test_epoch_resync(); join
       "marker_upsets": fork test_marker_upsets(); join
+      "sweep_upsets": fork test_sweep_upsets(); join
+      "i2c_upsets": fork test_i2c_upsets(); join
       "upsets", "accumulator_upsets", "dr5_upsets": begin
         fork
           test_random();
