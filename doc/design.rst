@@ -74,7 +74,7 @@ bounds, and a unit may finish earlier. Every budget is met at every occupancy.
 Step                                                            Cycle
 ==============================================================  ======
 Last hit of n transferred on a port                             62
-Close marker of n written into every port queue                 <= 67
+Close marker of n written into every port queue                 <= 68
 Merge issues the close of n (normal), output register           any
 Merge issues the forced close of n, output register             90
 Voter presents the last offer of n and the close of n           <= 94
@@ -191,7 +191,7 @@ Signal                     Dir  W                      Meaning
 ``resync_load``            in   1                      high in phase 8: a resync acts next crossing
 ``apply_accepted_valid``   out  1                      counts ``APPLIES``
 ``apply_refused_valid``    out  1                      counts ``APPLIES_REFUSED``
-``counters``               in   32 x 16                counter values for reads
+``counters``               in   33 x 16                counter values for reads
 ``xing_bank``              out  16                     bank of crossing ``seq[3:0] == j`` at bit j
 ``xing_epoch``             out  16 x 4                 epoch of crossing j
 ``xing_epoch_first``       out  16                     crossing j is the first of its epoch
@@ -352,29 +352,91 @@ Instance (under ``msf_top``)                     Width  Fields
 msf_intake_port
 ~~~~~~~~~~~~~~~
 
-One instance per port (parameter ``PORT_INDEX``). It matches the hit against
-the history of its transfer cycle as it registers it, so the capture stage
-holds the hit, one match bit per history entry and the crossing of the
-transfer cycle. The port then reads the mask bit of its crossing's bank,
-builds clusters per layer and writes clusters and close markers into a
-32-entry queue that takes up to three entries per cycle (two open clusters and
-the marker). Ready is a register, high when the queue has room for every hit
-that can still be in the pipeline plus one marker cycle. The queue presents
-its head entry from a register that is loaded with the next entry when the
-head is popped, so the merge's pop decision in each cycle starts at flops
-instead of the array read.
+One instance per port (parameter ``PORT_INDEX``). A transfer carries one
+strip, or a pair of strips s and s + 1 of one layer, and moves through four
+stages before its entries reach the queue.
+
+==========  ======================  ==============================================
+Stage       Cycle after transfer    Work
+==========  ======================  ==============================================
+capture     1                       hit fields, pair bit, one match bit per
+                                    history entry, crossing of the transfer cycle
+request     2                       lateness, crossing and bank, late and
+                                    out-of-window reports, pair at the last
+                                    strip, mask request
+cluster     3                       mask bits, open clusters, up to four entries
+                                    compacted in order
+write       4                       entries written into the queue
+==========  ======================  ==============================================
+
+The port matches the transfer against the history of its transfer cycle as it
+registers it, so lateness is judged once per transfer and both strips of a
+pair share it. The request stage takes a pair whose first strip is the last
+strip of its layer as a single strip, reports it on ``pair_last_valid`` and
+drives ``mask_rd_pair`` low, so no strip number past the layer is formed. It
+then asks for the mask bits of the crossing's bank, for strip s and, with
+``mask_rd_pair`` high, for s + 1. A late or out-of-window pair raises
+``late_pair`` or ``oow_pair`` with ``late_valid`` or ``oow_valid``, and
+``msf_top`` counts both bits, so a dropped pair adds two hits.
+
+The cluster stage masks each strip on its own and takes the unmasked strips
+in strip order, s before s + 1, each by the cluster rule of the
+specification. Each open cluster keeps two precomputed bits, room for one
+more strip and room for two, so that the width checks of both strips come
+from flops. In one cycle a port can write these entries, in this order:
+
+#. the open cluster of layer 0, replaced by a transfer or closed;
+#. the open cluster of layer 1, likewise;
+#. the cluster that a pair splits off when its first strip fills the width
+   (every pair at a maximum width of 1);
+#. the close marker.
+
+A layer with a transfer never closes in that cycle, because a transfer in the
+cluster stage during a close belongs to a later crossing. At most four entries
+are therefore written, and the marker is always the last. The stage packs the
+valid ones into slots 0 to 3 and registers them with their count in the write
+stage, which writes them into the 32-entry queue at the write pointer in one
+cycle. The queue takes four entries a cycle and never spills into the next
+cycle. The write stage keeps the array write and the pointer and level
+updates off the cluster logic. The queue presents its head entry from a
+register that is loaded with the next entry when the head is popped, or with
+slot 0 of the write stage when the queue runs empty, so the merge's pop
+decision in each cycle starts at flops instead of the array read.
+
+Ready is a register. It is high in the next cycle when the port is live and
+the entries the port may still write without a new transfer leave room for
+the transfer that ready admits and two markers. Each transfer counts one entry
+per strip::
+
+    level + write count + open clusters + marker in the cluster stage
+      + (1 + pair) for the transfer of this cycle and for each transfer in
+        the capture, request and cluster stages
+      <= 32 - 2 - 2 = 28
+
+A strip adds at most one entry beyond the open cluster it replaces, which is
+already counted, so a pair adds at most two: the cluster of s and the open
+cluster of s + 1. A close adds its marker, and its closed clusters are open
+clusters already counted. Two markers are kept in reserve because a port can
+wait up to 14 cycles with a marker at its head while another crossing closes.
+The terms above the level add up to at most 15 (four in the write stage, two
+open clusters, two for each of four transfers and one marker), so ready stays
+high while the level is 13 or less. In the case of DR-27 (level 25 behind a
+held marker, both layers open, cluster width 1) the sum is 27 with nothing in
+flight, one pair is taken, the sum becomes 29 and ready falls in the next
+cycle. The queue then reaches at most 25 + 2 + 2 + 2 = 31 entries.
 
 A mask read whose word has a double error returns ``mask_rd_err`` with the
-mask bit. The port uses the bit as read and, one cycle later, raises
-``table_err_valid`` with the crossing of the hit.
+mask bits. The port uses the bits as read and, one cycle later, raises
+``table_err_valid`` with the crossing of the transfer, once for both strips of
+a pair.
 
 With ``resync_load`` high in phase 8 of R - 1 the port clears its open
-clusters, its queue and the accepted hits in its pipeline, so the queue is
-empty and ready is high in phase 0 of R. A hit transferred up to that phase 8
-is still matched against the history of its transfer cycle, so a late or
-out-of-window hit is reported as usual and an accepted one is dropped. No
-marker of a crossing before R is written afterwards, because the timer clears
-the live bits of the history.
+clusters, its write stage, its queue and the accepted transfers in its
+pipeline, so the queue is empty and ready is high in phase 0 of R. A transfer
+made up to that phase 8 is still matched against the history of its transfer
+cycle, so a late or out-of-window transfer is reported as usual and an
+accepted one is dropped. No marker of a crossing before R is written
+afterwards, because the timer clears the live bits of the history.
 
 Queue entry (``ENTRY_W`` bits):
 
@@ -392,7 +454,8 @@ Bits                                 Field
 =======================  ===  ==============  ==========================================
 Signal                   Dir  W               Meaning
 =======================  ===  ==============  ==========================================
-``s_hit_*``              —    —               the port's slice of the top-level bus
+``s_hit_*``              —    —               the port's slice of the top-level bus,
+                                              with ``s_hit_pair``
 ``phase``                in   4               timer
 ``xing_start``           in   1               timer
 ``seq``                  in   8               timer
@@ -403,38 +466,48 @@ Signal                   Dir  W               Meaning
 ``cluster_width``        in   2 x 4           config
 ``mask_rd_bank``         out  1               mask read request
 ``mask_rd_layer``        out  LAYER_W         global layer
-``mask_rd_strip``        out  STRIP_W
-``mask_rd_bit``          in   1               one cycle after the request
+``mask_rd_strip``        out  STRIP_W         first strip s
+``mask_rd_pair``         out  1               strip s + 1 is read as well, low for a
+                                              single strip and at the last strip
+``mask_rd_bit``          in   2               masks of s (bit 0) and s + 1 (bit 1), one
+                                              cycle after the request
+``mask_rd_err``          in   1               with ``mask_rd_bit``
 ``head_valid``           out  1               queue not empty
 ``head_entry``           out  ENTRY_W         entry at the head
 ``head_pop``             in   1               removes the head
-``late_valid``           out  1               a hit dropped at lateness 7
+``late_valid``           out  1               a transfer dropped at lateness 7
+``late_pair``            out  1               with ``late_valid``, the transfer was a
+                                              pair below the last strip
 ``late_seq``             out  8               its crossing
-``oow_valid``            out  1               a hit dropped as out of window
+``oow_valid``            out  1               a transfer dropped as out of window
+``oow_pair``             out  1               with ``oow_valid``, likewise
+``pair_last_valid``      out  1               a pair at the last strip, counts
+                                              ``PAIRS_AT_LAST_STRIP``
 ``resync_load``          in   1               phase 8 of R - 1
-``mask_rd_err``          in   1               with ``mask_rd_bit``
 ``table_err_valid``      out  1               register
-``table_err_seq``        out  8               crossing of the hit
+``table_err_seq``        out  8               crossing of the transfer
 ``vote_mismatch_count``  out  4               register, voted registers corrected, added
                                               over the ports into ``VOTES_INTAKE``
 =======================  ===  ==============  ==========================================
 
 The queue's marker, sequence and bank fields carry the entry parity above,
-both in the array (``g_port[p].u_intake_port.u_queue.mem``) and in the head
-register (``g_port[p].u_intake_port.u_queue.head_reg``), at bits
-``[CENT_W+11:CENT_W+1]`` of an entry under ``msf_top``. An upset in either
-copy of an entry is found by the merge when the entry is at the head, and the
-entry is dropped there and counted in ``QUEUE_PARITY_DROPS``. The array slot at
-the read pointer is a copy of the head register that is never read again.
+in the write stage (``g_port[p].u_intake_port.write_entry_reg``), in the array
+(``g_port[p].u_intake_port.u_queue.mem``) and in the head register
+(``g_port[p].u_intake_port.u_queue.head_reg``), at bits
+``[CENT_W+11:CENT_W+1]`` of an entry under ``msf_top``. An upset in any copy
+of an entry is found by the merge when the entry is at the head, and the
+entry is dropped there and counted in ``QUEUE_PARITY_DROPS``. The array slot
+at the read pointer is a copy of the head register that is never read again.
 
 The close of a crossing is voted in the capture, request and cluster stages,
-from the timer outputs up to the marker write, because an upset there would
-write a marker of another crossing whose entry parity is valid, or lose one.
-The hit's crossing, bank and history match in these stages are voted as
-well, because an upset there would move an accepted hit into another crossing
-of its window. The hit's valid bit, layer and strip are not voted, so an
-upset there can change, add or remove one hit. The voted registers are these.
-Each copy x (a, b or c) is reached by backdoor at
+from the timer outputs up to the marker write, and the count of entries in
+the write stage is voted, because an upset there would write a marker of
+another crossing whose entry parity is valid, or lose one. The hit's
+crossing, bank and history match in these stages are voted as well, because
+an upset there would move an accepted transfer into another crossing of its
+window. The transfer's valid bit, layer, strip and pair bit are not voted, so
+an upset there can change, add or remove one or two hits. The voted registers
+are these. Each copy x (a, b or c) is reached by backdoor at
 ``g_port[p].u_intake_port.<instance>.u_copy_<x>.value_reg`` under ``msf_top``.
 
 =========================  ==============================  ======================================
@@ -454,9 +527,11 @@ Instance                   Width                           Content
                                                            old)
 ``u_hit_request``          9                               crossing and bank of the accepted hit
 ``u_hit_build``            9                               crossing and bank of the accepted hit
-``gen_layer[i].u_open``    ``15 + 2*STRIP_W``              open cluster of layer i: valid,
+``gen_layer[i].u_open``    ``16 + 2*STRIP_W``              open cluster of layer i: valid,
                                                            crossing, bank, first and last strip,
-                                                           width, room for one more strip
+                                                           width, room for one more strip, room
+                                                           for two more
+``u_write_count``          3                               entries in the write stage
 ``u_ready``                1                               ready
 ``u_queue.u_wr_ptr``       5                               queue write pointer
 ``u_queue.u_rd_ptr``       5                               queue read pointer
@@ -975,7 +1050,7 @@ Signal                   Dir  W               Meaning
 msf_counters
 ~~~~~~~~~~~~
 
-Thirty-two saturating 16-bit counters, index as in ``rtl/msf_defs.vh``. Input
+Thirty-three saturating 16-bit counters, index as in ``rtl/msf_defs.vh``. Input
 ``inc`` gives each counter an increment of ``MSF_CNT_STEP_W`` (10) bits per
 cycle, enough for a bad cell in every bank of every lane of the large build
 (512). Units report events as counts, and ``msf_top`` widens them. Each

@@ -16,6 +16,9 @@ found in a top-level upset run and changed the close rule of the merge.
 DR-25 was found by reading the collector and the hit buffer against the
 protection rule of the design after they were written.
 DR-26 was found by reading the voter RTL after the stage checks were added.
+DR-27 and DR-28 came from the review of strip pairs on the hit ports, which
+were added because the small build's two ports could not meet the loss target
+at one strip a cycle.
 
 .. list-table::
    :header-rows: 1
@@ -299,3 +302,34 @@ DR-26 was found by reading the voter RTL after the stage checks were added.
        voter lane checker in every run. A copy of the RTL without the repeat
        fails the case in the large build, with a gap of 848 cycles and the
        cell of k read by k + 128.
+   * - DR-27
+     - The maximum cluster width is 1, its reset value. Port 0 holds 25 of
+       32 entries behind the marker of k, which waits for port 1, so nothing
+       is popped. Four pairs in a row each emit two clusters, and in the
+       fourth cycle a close adds the other layer's open cluster and a marker.
+       A ready margin of one entry per transfer lets the level reach 35, and
+       a queue that takes two entries a cycle and spills falls two entries
+       behind at every close.
+     - serious
+     - The ready margin counts one entry per strip of every transfer still in
+       the pipeline, the open clusters, the entries of the write stage and
+       the marker of a close, and keeps room for two entries of the next
+       transfer and two markers. The queue takes the four entries of a cycle
+       in order, with the marker last, from a registered write stage.
+     - ``pairs`` (``+test=pairs``) in both builds, ``loss`` in both builds,
+       and the intake checker's assertions in every top-level run: no queue
+       overflow, ready low whenever the margin is not met and no cluster
+       written behind its own marker.
+   * - DR-28
+     - Small build, layer 0, cluster [254] open, a pair at strip 255. Strip
+       256 wraps to 0, the mask of the second strip is read past the layer,
+       and the cluster grows to last strip 0, so its centroid lands 128
+       strips away.
+     - minor
+     - A pair at the last strip of its layer is taken as the single hit on
+       that strip and counted in ``PAIRS_AT_LAST_STRIP``. The mask of a
+       second strip is not requested.
+     - ``pairs`` (``+test=pairs``) in both builds, and the intake checker's
+       assertions that a pair in the cluster stage never reaches past the
+       last strip, an open cluster never ends below its first strip and every
+       pair at the last strip is counted once.

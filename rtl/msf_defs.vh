@@ -85,7 +85,7 @@
 
 // Counters, register address 0x8100 + 2 * index
 `define MSF_CNT_W 16
-`define MSF_NUM_COUNTERS 32
+`define MSF_NUM_COUNTERS 33
 `define MSF_CNT_LATE 0
 `define MSF_CNT_OUT_OF_WINDOW 1
 `define MSF_CNT_QUEUE_DROPS 2
@@ -118,6 +118,7 @@
 `define MSF_CNT_VOTES_I2C 29
 `define MSF_CNT_VOTES_COUNTERS 30
 `define MSF_CNT_I2C_TIMEOUTS 31
+`define MSF_CNT_PAIRS_AT_LAST_STRIP 32
 `define MSF_CNT_INC_W 3
 // Increment of one counter per cycle, enough for a bad cell in every bank of every lane
 `define MSF_CNT_STEP_W 10

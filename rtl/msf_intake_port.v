@@ -19,6 +19,7 @@ module msf_intake_port #(
     output                                         s_hit_ready,
     input                                          s_hit_layer,
     input  [                          STRIP_W-1:0] s_hit_strip,
+    input                                          s_hit_pair,
     input  [                      `MSF_BCID_W-1:0] s_hit_bcid,
     input  [                       `MSF_BCR_W-1:0] s_hit_bcr,
     input  [                     `MSF_PHASE_W-1:0] phase,
@@ -32,14 +33,18 @@ module msf_intake_port #(
     output                                         mask_rd_bank,
     output [                          LAYER_W-1:0] mask_rd_layer,
     output [                          STRIP_W-1:0] mask_rd_strip,
-    input                                          mask_rd_bit,
+    output                                         mask_rd_pair,
+    input  [                                  1:0] mask_rd_bit,
     input                                          mask_rd_err,
     output                                         head_valid,
     output [                          ENTRY_W-1:0] head_entry,
     input                                          head_pop,
     output                                         late_valid,
+    output                                         late_pair,
     output [                       `MSF_SEQ_W-1:0] late_seq,
     output                                         oow_valid,
+    output                                         oow_pair,
+    output                                         pair_last_valid,
     output                                         table_err_valid,
     output [                       `MSF_SEQ_W-1:0] table_err_seq,
     output [              `MSF_VOTES_INTAKE_W-1:0] vote_mismatch_count
@@ -58,115 +63,137 @@ module msf_intake_port #(
   localparam CLOSE_XINGS = `MSF_CYC_CLOSE / `MSF_XING_CYCLES;
   localparam [SEQ_W-1:0] CLOSE_DISTANCE = CLOSE_XINGS;
   localparam FIFO_DEPTH = `MSF_FIFO_DEPTH;
-  localparam NUM_VOTED = 3 + 3 + PORT_LAYERS + 3 + 1;
+  localparam NUM_VOTED = 3 + 3 + PORT_LAYERS + 1 + 3 + 1;
   localparam VOTES_W = `MSF_VOTES_INTAKE_W;
   localparam PTR_W = `MSF_FIFO_PTR_W;
   localparam ESTIMATE_W = PTR_W + 2;
-  localparam QUEUE_WRITES = 3;
-  localparam WRITE_COUNT_W = 2;
+  localparam QUEUE_WRITES = 4;
   localparam CANDIDATES = PORT_LAYERS + 2;
   localparam SLOT_COUNT_W = 3;
   localparam [LAYER_W-1:0] PORT_BASE = PORT_INDEX * PORT_LAYERS;
+  localparam integer LAST_STRIP_INDEX = NUM_STRIPS - 1;
+  localparam [STRIP_W-1:0] LAST_STRIP = LAST_STRIP_INDEX[STRIP_W-1:0];
+  localparam [CFG4_W-1:0] ONE_STRIP = 1;
 
-  // Keep room for one more hit and two markers. A port can wait up to 14
-  // cycles with a marker at its head and another pending in the merge, and a
-  // second marker can arrive in that time.
+  // Keep room for one more transfer, which can add two entries, and two
+  // markers. A port can wait up to 14 cycles with a marker at its head and
+  // another pending in the merge, and a second marker can arrive in that time.
+  localparam TRANSFER_ENTRIES = 2;
   localparam MARKER_RESERVE = 2;
-  localparam [ESTIMATE_W-1:0] READY_LIMIT = FIFO_DEPTH - 1 - MARKER_RESERVE;
+  localparam [ESTIMATE_W-1:0] READY_LIMIT = FIFO_DEPTH - TRANSFER_ENTRIES - MARKER_RESERVE;
 
   // Transfer stage
-  wire                                  ready_reg;
-  reg                                   ready_next;
-  wire                                  transfer;
+  wire                               ready_reg;
+  reg                                ready_next;
+  wire                               transfer;
 
   // Capture stage
-  reg                                   capture_valid_reg;
-  wire                                  capture_discard_reg;
-  wire                                  capture_close_reg;
-  wire                                  capture_live_reg;
-  wire    [                  SEQ_W-1:0] capture_close_seq_reg;
-  reg                                   capture_layer_reg;
-  reg     [                STRIP_W-1:0] capture_strip_reg;
-  wire    [                  SEQ_W-1:0] capture_seq_reg;
-  wire    [             HIST_DEPTH-1:0] capture_match_reg;
+  reg                                capture_valid_reg;
+  wire                               capture_discard_reg;
+  wire                               capture_close_reg;
+  wire                               capture_live_reg;
+  wire    [               SEQ_W-1:0] capture_close_seq_reg;
+  reg                                capture_layer_reg;
+  reg     [             STRIP_W-1:0] capture_strip_reg;
+  reg                                capture_pair_reg;
+  wire                               capture_at_last;
+  wire                               capture_double;
+  wire    [               SEQ_W-1:0] capture_seq_reg;
+  wire    [          HIST_DEPTH-1:0] capture_match_reg;
 
   // Match results
-  reg     [             HIST_DEPTH-1:0] pair_match;
-  reg     [             HIST_DEPTH-1:0] latest_match;
-  reg     [       HIST_DEPTH*SEQ_W-1:0] candidate_seq;
-  reg     [             HIST_DEPTH-1:0] candidate_bank;
-  reg     [           HIST_ENTRY_W-1:0] history_entry;
-  reg     [           XING_TABLE_W-1:0] bank_index;
-  reg                                   match_found;
-  reg     [                  SEQ_W-1:0] select_seq;
-  reg                                   select_bank;
-  wire                                  accept;
-  wire                                  late;
-  integer                               age;
-  integer                               lateness;
-  integer                               choice;
+  reg     [          HIST_DEPTH-1:0] pair_match;
+  reg     [          HIST_DEPTH-1:0] latest_match;
+  reg     [    HIST_DEPTH*SEQ_W-1:0] candidate_seq;
+  reg     [          HIST_DEPTH-1:0] candidate_bank;
+  reg     [        HIST_ENTRY_W-1:0] history_entry;
+  reg     [        XING_TABLE_W-1:0] bank_index;
+  reg                                match_found;
+  reg     [               SEQ_W-1:0] select_seq;
+  reg                                select_bank;
+  wire                               accept;
+  wire                               late;
+  integer                            age;
+  integer                            lateness;
+  integer                            choice;
 
   // Mask request stage
-  reg                                   request_valid_reg;
-  wire                                  request_close_reg;
-  wire                                  request_marker_reg;
-  wire    [                  SEQ_W-1:0] request_close_seq_reg;
-  reg                                   request_layer_reg;
-  reg     [                STRIP_W-1:0] request_strip_reg;
-  wire    [                  SEQ_W-1:0] request_seq_reg;
-  wire                                  request_bank_reg;
-  reg                                   late_valid_reg;
-  reg     [                  SEQ_W-1:0] late_seq_reg;
-  reg                                   oow_valid_reg;
-  reg                                   table_err_valid_reg;
-  reg     [                  SEQ_W-1:0] table_err_seq_reg;
+  reg                                request_valid_reg;
+  wire                               request_close_reg;
+  wire                               request_marker_reg;
+  wire    [               SEQ_W-1:0] request_close_seq_reg;
+  reg                                request_layer_reg;
+  reg     [             STRIP_W-1:0] request_strip_reg;
+  reg                                request_pair_reg;
+  wire    [               SEQ_W-1:0] request_seq_reg;
+  wire                               request_bank_reg;
+  reg                                late_valid_reg;
+  reg                                late_pair_reg;
+  reg     [               SEQ_W-1:0] late_seq_reg;
+  reg                                oow_valid_reg;
+  reg                                oow_pair_reg;
+  reg                                pair_last_valid_reg;
+  reg                                table_err_valid_reg;
+  reg     [               SEQ_W-1:0] table_err_seq_reg;
 
   // Cluster stage
-  reg                                   build_valid_reg;
-  wire                                  build_close_reg;
-  wire                                  build_marker_reg;
-  wire    [                  SEQ_W-1:0] build_close_seq_reg;
-  reg                                   build_layer_reg;
-  reg     [                STRIP_W-1:0] build_strip_reg;
-  reg     [                STRIP_W-1:0] build_prev_strip_reg;
-  reg                                   build_has_prev_reg;
-  wire    [                  SEQ_W-1:0] build_seq_reg;
-  wire                                  build_bank_reg;
-  wire    [            PORT_LAYERS-1:0] open_valid;
-  wire    [            PORT_LAYERS-1:0] replace;
-  wire    [    PORT_LAYERS*ENTRY_W-1:0] emit_entry;
-  wire    [            PORT_LAYERS-1:0] close_emit;
-  wire                                  marker_write;
-  wire    [                ENTRY_W-1:0] marker_entry;
+  reg                                build_valid_reg;
+  wire                               build_close_reg;
+  wire                               build_marker_reg;
+  wire    [               SEQ_W-1:0] build_close_seq_reg;
+  reg                                build_layer_reg;
+  reg     [             STRIP_W-1:0] build_strip_reg;
+  reg     [             STRIP_W-1:0] build_next_strip_reg;
+  reg     [             STRIP_W-1:0] build_prev_strip_reg;
+  reg                                build_has_prev_reg;
+  reg                                build_pair_reg;
+  wire    [               SEQ_W-1:0] build_seq_reg;
+  wire                               build_bank_reg;
+  wire    [              CFG4_W-1:0] build_width_setting;
+  wire                               build_wide;
+  wire    [         PORT_LAYERS-1:0] open_valid;
+  wire    [         PORT_LAYERS-1:0] replace;
+  wire    [         PORT_LAYERS-1:0] split;
+  wire    [ PORT_LAYERS*ENTRY_W-1:0] emit_entry;
+  wire    [ PORT_LAYERS*ENTRY_W-1:0] split_entry;
+  wire    [         PORT_LAYERS-1:0] close_emit;
+  wire                               marker_write;
+  wire    [             ENTRY_W-1:0] marker_entry;
 
   // Queue write compaction
-  wire    [             CANDIDATES-1:0] write_valid;
-  wire    [     CANDIDATES*ENTRY_W-1:0] write_entry;
-  reg     [   QUEUE_WRITES*ENTRY_W-1:0] slot_entry;
-  reg     [           SLOT_COUNT_W-1:0] slot_count;
-  integer                               candidate;
-  wire    [                    PTR_W:0] queue_level;
+  wire    [          CANDIDATES-1:0] write_valid;
+  wire    [  CANDIDATES*ENTRY_W-1:0] write_entry;
+  reg     [QUEUE_WRITES*ENTRY_W-1:0] slot_entry;
+  reg     [        SLOT_COUNT_W-1:0] slot_count;
+  integer                            candidate;
+  wire    [                 PTR_W:0] queue_level;
+
+  // Queue write stage
+  wire    [        SLOT_COUNT_W-1:0] write_count_next;
+  wire    [        SLOT_COUNT_W-1:0] write_count_reg;
+  reg     [QUEUE_WRITES*ENTRY_W-1:0] write_entry_reg;
 
   // Ready lookahead
-  wire                                  live_next;
-  wire    [             ESTIMATE_W-1:0] fill_estimate;
+  wire                               live_next;
+  wire    [          ESTIMATE_W-1:0] fill_estimate;
 
   // Close path
-  wire    [                  SEQ_W-1:0] close_seq_next;
-  wire                                  request_drop;
-  wire                                  request_close_next;
-  wire                                  request_marker_next;
-  wire                                  build_close_next;
-  wire                                  build_marker_next;
+  wire    [               SEQ_W-1:0] close_seq_next;
+  wire                               request_drop;
+  wire                               request_close_next;
+  wire                               request_marker_next;
+  wire                               build_close_next;
+  wire                               build_marker_next;
 
   // Voting
-  wire    [                        2:0] close_mismatch;
-  wire    [                        2:0] hit_mismatch;
-  wire    [            PORT_LAYERS-1:0] open_mismatch;
-  wire    [                        2:0] queue_mismatch;
-  wire                                  ready_mismatch;
-  wire    [                VOTES_W-1:0] mismatch_sum;
-  reg     [                VOTES_W-1:0] vote_mismatch_count_reg;
+  wire    [                     2:0] close_mismatch;
+  wire    [                     2:0] hit_mismatch;
+  wire    [         PORT_LAYERS-1:0] open_mismatch;
+  wire                               write_mismatch;
+  wire    [                     2:0] queue_mismatch;
+  wire                               ready_mismatch;
+  wire    [             VOTES_W-1:0] mismatch_sum;
+  reg     [             VOTES_W-1:0] vote_mismatch_count_reg;
 
   function [ENTRY_W-1:0] make_entry;
     input marker;
@@ -198,23 +225,28 @@ module msf_intake_port #(
   msf_tmr_reg #(
       .WIDTH(3 + SEQ_W)
   ) u_close_capture (
-      .clk     (clk),
-      .rst     (rst),
-      .en      (1'b1),
-      .d       ({
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({
         resync_load,
         xing_start && !init_busy,
         history[CLOSE_XINGS*HIST_ENTRY_W+HIST_VALID_BIT],
         close_seq_next
       }),
-      .q       ({capture_discard_reg, capture_close_reg, capture_live_reg, capture_close_seq_reg}),
+      .q({capture_discard_reg, capture_close_reg, capture_live_reg, capture_close_seq_reg}),
       .mismatch(close_mismatch[0])
   );
 
   always @(posedge clk) begin
     capture_layer_reg <= s_hit_layer;
     capture_strip_reg <= s_hit_strip;
+    capture_pair_reg  <= s_hit_pair;
   end
+
+  // Take a pair at the last strip of the layer as a single hit
+  assign capture_at_last = (capture_strip_reg == LAST_STRIP);
+  assign capture_double  = capture_pair_reg && !capture_at_last;
 
   // Match the hit against the live history entries of its transfer cycle.
   // Matching ahead of the capture register leaves eight match bits to vote
@@ -269,23 +301,37 @@ module msf_intake_port #(
   assign accept = |latest_match[MAX_LATENESS:0];
   assign late   = latest_match[LATE_INDEX];
 
+  // Judge lateness once per transfer
   always @(posedge clk) begin
     if (rst) begin
-      request_valid_reg  <= 1'b0;
-      late_valid_reg     <= 1'b0;
-      late_seq_reg       <= {SEQ_W{1'b0}};
-      oow_valid_reg      <= 1'b0;
+      request_valid_reg <= 1'b0;
+      late_valid_reg    <= 1'b0;
+      late_seq_reg      <= {SEQ_W{1'b0}};
+      oow_valid_reg     <= 1'b0;
     end else begin
-      request_valid_reg  <= capture_valid_reg && accept;
-      late_valid_reg     <= capture_valid_reg && late;
-      late_seq_reg       <= candidate_seq[LATE_INDEX*SEQ_W+:SEQ_W];
-      oow_valid_reg      <= capture_valid_reg && !accept && !late;
+      request_valid_reg <= capture_valid_reg && accept;
+      late_valid_reg    <= capture_valid_reg && late;
+      late_seq_reg      <= candidate_seq[LATE_INDEX*SEQ_W+:SEQ_W];
+      oow_valid_reg     <= capture_valid_reg && !accept && !late;
 
       // Hits transferred before the resync are still classified and counted,
       // but an accepted one is removed.
       if (request_drop) begin
         request_valid_reg <= 1'b0;
       end
+    end
+  end
+
+  // Mark dropped pairs, which count two hits, and pairs at the last strip
+  always @(posedge clk) begin
+    if (rst) begin
+      late_pair_reg <= 1'b0;
+      oow_pair_reg <= 1'b0;
+      pair_last_valid_reg <= 1'b0;
+    end else begin
+      late_pair_reg <= capture_valid_reg && late && capture_double;
+      oow_pair_reg <= capture_valid_reg && !accept && !late && capture_double;
+      pair_last_valid_reg <= capture_valid_reg && capture_pair_reg && capture_at_last;
     end
   end
 
@@ -307,6 +353,7 @@ module msf_intake_port #(
   always @(posedge clk) begin
     request_layer_reg <= capture_layer_reg;
     request_strip_reg <= capture_strip_reg;
+    request_pair_reg  <= capture_valid_reg && capture_double;
   end
 
   msf_tmr_reg #(
@@ -320,12 +367,13 @@ module msf_intake_port #(
       .mismatch(hit_mismatch[1])
   );
 
-  // Request the mask bit of the crossing bank
+  // Request the mask bits of the crossing bank
   assign mask_rd_bank  = request_bank_reg;
   assign mask_rd_layer = PORT_BASE + {{(LAYER_W - 1) {1'b0}}, request_layer_reg};
   assign mask_rd_strip = request_strip_reg;
+  assign mask_rd_pair  = request_pair_reg;
 
-  // Wait for the mask bit
+  // Wait for the mask bits
   always @(posedge clk) begin
     if (rst) begin
       build_valid_reg <= 1'b0;
@@ -334,7 +382,7 @@ module msf_intake_port #(
     end
   end
 
-  assign build_close_next = request_close_reg && !resync_load;
+  assign build_close_next  = request_close_reg && !resync_load;
   assign build_marker_next = request_marker_reg && !resync_load;
 
   msf_tmr_reg #(
@@ -351,8 +399,10 @@ module msf_intake_port #(
   always @(posedge clk) begin
     build_layer_reg      <= request_layer_reg;
     build_strip_reg      <= request_strip_reg;
+    build_next_strip_reg <= request_strip_reg + 1'b1;
     build_prev_strip_reg <= request_strip_reg - 1'b1;
     build_has_prev_reg   <= (request_strip_reg != {STRIP_W{1'b0}});
+    build_pair_reg       <= request_pair_reg;
   end
 
   msf_tmr_reg #(
@@ -366,13 +416,19 @@ module msf_intake_port #(
       .mismatch(hit_mismatch[2])
   );
 
-  // Build one open cluster per layer
+  // Width limit of the hit's own bank, where 0 acts as 1
+  assign build_width_setting = cluster_width[build_bank_reg*CFG4_W+:CFG4_W];
+  assign build_wide = (build_width_setting > ONE_STRIP);
+
+  // Build one open cluster per layer. The hits of a pair are taken in strip
+  // order, so a pair can emit the open cluster and a full cluster of its
+  // first strip in one cycle.
   genvar layer;
   generate
     for (layer = 0; layer < PORT_LAYERS; layer = layer + 1) begin : gen_layer
       localparam [0:0] LAYER_BIT = layer;
 
-      localparam OPEN_W = 3 + SEQ_W + 2 * STRIP_W + CFG4_W;
+      localparam OPEN_W = 4 + SEQ_W + 2 * STRIP_W + CFG4_W;
 
       wire               open_valid_reg;
       wire [  SEQ_W-1:0] open_seq_reg;
@@ -381,12 +437,22 @@ module msf_intake_port #(
       wire [STRIP_W-1:0] open_last_reg;
       wire [ CFG4_W-1:0] open_width_reg;
       wire               open_room_reg;
+      wire               open_spare_reg;
       wire [ OPEN_W-1:0] open_state;
       wire [ OPEN_W-1:0] open_next;
       wire [ CFG4_W-1:0] width_setting;
       wire [ CFG4_W-1:0] width_limit;
+      wire               layer_here;
+      wire               hit_first;
+      wire               hit_second;
       wire               hit_here;
+      wire               joins_first;
+      wire               joins_second;
       wire               extend;
+      wire               first_room;
+      wire [        1:0] hit_count;
+      wire [STRIP_W-1:0] start_strip;
+      wire [  STRIP_W:0] split_sum;
       wire [  SEQ_W-1:0] close_distance;
       wire               closable;
       wire               after_valid;
@@ -396,13 +462,25 @@ module msf_intake_port #(
       wire [STRIP_W-1:0] after_last;
       wire [ CFG4_W-1:0] after_width;
       wire [ CENT_W-1:0] open_centroid;
+      wire [ CENT_W-1:0] split_centroid;
 
-      // Extend or replace on an unmasked hit
-      assign hit_here = build_valid_reg && !mask_rd_bit && (build_layer_reg == LAYER_BIT);
+      // Mask each hit of the transfer on its own
+      assign layer_here = build_valid_reg && (build_layer_reg == LAYER_BIT);
+      assign hit_first = layer_here && !mask_rd_bit[0];
+      assign hit_second = layer_here && build_pair_reg && !mask_rd_bit[1];
+      assign hit_here = hit_first || hit_second;
+      assign hit_count = {1'b0, hit_first} + {1'b0, hit_second};
+
+      // Extend the open cluster with the first unmasked hit
+      assign joins_first = build_has_prev_reg && (build_prev_strip_reg == open_last_reg);
+      assign joins_second = (build_strip_reg == open_last_reg);
       assign extend = hit_here && open_valid_reg && open_room_reg &&
-          (open_seq_reg == build_seq_reg) && build_has_prev_reg &&
-          (build_prev_strip_reg == open_last_reg);
+          (open_seq_reg == build_seq_reg) && (hit_first ? joins_first : joins_second);
       assign replace[layer] = hit_here && open_valid_reg && !extend;
+
+      // Emit the cluster of the first strip when the second finds it full
+      assign first_room = extend ? open_spare_reg : build_wide;
+      assign split[layer] = hit_first && hit_second && !first_room;
 
       // Close an open cluster of the closing crossing or older. A hit in the
       // build stage during a close belongs to a later crossing, so a layer
@@ -417,19 +495,30 @@ module msf_intake_port #(
           1'b0, open_seq_reg, open_bank_reg, LAYER_BIT, open_centroid
       );
 
+      // Emit the cluster that ends at the first strip
+      assign split_sum = extend ? {1'b0, open_first_reg} + {1'b0, build_strip_reg} :
+          {build_strip_reg, 1'b0};
+      assign split_centroid = {split_sum, 2'b00};
+      assign split_entry[layer*ENTRY_W+:ENTRY_W] = make_entry(
+          1'b0, build_seq_reg, build_bank_reg, LAYER_BIT, split_centroid
+      );
+
       // Update the open cluster
+      assign start_strip = hit_first ? build_strip_reg : build_next_strip_reg;
       assign after_valid = (open_valid_reg && !close_emit[layer]) || hit_here;
       assign after_seq = hit_here ? build_seq_reg : open_seq_reg;
       assign after_bank = hit_here ? build_bank_reg : open_bank_reg;
-      assign after_first = (hit_here && !extend) ? build_strip_reg : open_first_reg;
-      assign after_last = hit_here ? build_strip_reg : open_last_reg;
-      assign after_width = extend ? open_width_reg + 1'b1 :
-          hit_here ? {{(CFG4_W - 1) {1'b0}}, 1'b1} : open_width_reg;
+      assign after_first = split[layer] ? build_next_strip_reg :
+          (hit_here && !extend) ? start_strip : open_first_reg;
+      assign after_last = hit_second ? build_next_strip_reg :
+          hit_first ? build_strip_reg : open_last_reg;
+      assign after_width = split[layer] ? ONE_STRIP :
+          extend ? open_width_reg + {{(CFG4_W - 2) {1'b0}}, hit_count} :
+          hit_here ? {{(CFG4_W - 2) {1'b0}}, hit_count} : open_width_reg;
 
-      // Keep the width check of the next hit off the cluster stage path
+      // Keep the width checks of the next transfer off the cluster stage path
       assign width_setting = cluster_width[after_bank*CFG4_W+:CFG4_W];
-      assign width_limit = (width_setting == {CFG4_W{1'b0}}) ? {{(CFG4_W - 1) {1'b0}}, 1'b1} :
-          width_setting;
+      assign width_limit = (width_setting == {CFG4_W{1'b0}}) ? ONE_STRIP : width_setting;
 
       // Hold the open cluster in a voted register, emptied by a resync
       assign open_next = resync_load ? {OPEN_W{1'b0}} : {
@@ -439,7 +528,8 @@ module msf_intake_port #(
         after_first,
         after_last,
         after_width,
-        after_width < width_limit
+        after_width < width_limit,
+        {1'b0, after_width} + 1'b1 < {1'b0, width_limit}
       };
 
       msf_tmr_reg #(
@@ -454,7 +544,7 @@ module msf_intake_port #(
       );
 
       assign {open_valid_reg, open_seq_reg, open_bank_reg, open_first_reg, open_last_reg,
-              open_width_reg, open_room_reg} = open_state;
+              open_width_reg, open_room_reg, open_spare_reg} = open_state;
 
       assign open_valid[layer] = open_valid_reg;
     end
@@ -464,10 +554,13 @@ module msf_intake_port #(
   assign marker_write = build_close_reg && build_marker_reg;
   assign marker_entry = make_entry(1'b1, build_close_seq_reg, 1'b0, 1'b0, {CENT_W{1'b0}});
 
-  // Order the queue writes
-  assign write_valid = {marker_write, close_emit, |replace};
+  // Order the queue writes. Each layer's open cluster goes ahead of the
+  // cluster that a pair splits off on the same layer.
+  assign write_valid = {
+    marker_write, |split, replace[1] || close_emit[1], replace[0] || close_emit[0]
+  };
   assign write_entry = {
-    marker_entry, emit_entry, replace[1] ? emit_entry[ENTRY_W+:ENTRY_W] : emit_entry[0+:ENTRY_W]
+    marker_entry, split[1] ? split_entry[ENTRY_W+:ENTRY_W] : split_entry[0+:ENTRY_W], emit_entry
   };
 
   always @* begin
@@ -475,12 +568,30 @@ module msf_intake_port #(
     slot_entry = {(QUEUE_WRITES * ENTRY_W) {1'b0}};
     for (candidate = 0; candidate < CANDIDATES; candidate = candidate + 1) begin
       if (write_valid[candidate]) begin
-        if (slot_count < QUEUE_WRITES) begin
-          slot_entry[slot_count*ENTRY_W+:ENTRY_W] = write_entry[candidate*ENTRY_W+:ENTRY_W];
-        end
+        slot_entry[slot_count*ENTRY_W+:ENTRY_W] = write_entry[candidate*ENTRY_W+:ENTRY_W];
         slot_count = slot_count + 1'b1;
       end
     end
+  end
+
+  // Register the entries of the cycle ahead of the queue write. The count is
+  // voted because a wrong count writes or loses a marker whose parity is
+  // valid.
+  assign write_count_next = resync_load ? {SLOT_COUNT_W{1'b0}} : slot_count;
+
+  msf_tmr_reg #(
+      .WIDTH(SLOT_COUNT_W)
+  ) u_write_count (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (1'b1),
+      .d       (write_count_next),
+      .q       (write_count_reg),
+      .mismatch(write_mismatch)
+  );
+
+  always @(posedge clk) begin
+    write_entry_reg <= slot_entry;
   end
 
   msf_port_queue #(
@@ -488,13 +599,13 @@ module msf_intake_port #(
       .DEPTH  (FIFO_DEPTH),
       .PTR_W  (PTR_W),
       .WRITES (QUEUE_WRITES),
-      .COUNT_W(WRITE_COUNT_W)
+      .COUNT_W(SLOT_COUNT_W)
   ) u_queue (
       .clk     (clk),
       .rst     (rst),
       .flush   (resync_load),
-      .wr_count(slot_count[WRITE_COUNT_W-1:0]),
-      .wr_data (slot_entry),
+      .wr_count(write_count_reg),
+      .wr_data (write_entry_reg),
       .rd_valid(head_valid),
       .rd_data (head_entry),
       .rd_pop  (head_pop),
@@ -502,11 +613,16 @@ module msf_intake_port #(
       .mismatch(queue_mismatch)
   );
 
-  // Raise ready when every hit in flight and two markers still fit
+  // Raise ready when every entry that the pipeline can still write and two
+  // markers fit. A transfer counts one entry per strip and an open cluster
+  // one, because a pair emits at most the open cluster and one more.
   assign live_next = !init_busy || ((phase == `MSF_LAST_PHASE) && (seq + 1'b1 == first_live));
   assign fill_estimate = {{(ESTIMATE_W - PTR_W - 1) {1'b0}}, queue_level} +
-      open_valid[0] + open_valid[1] + capture_valid_reg + request_valid_reg +
-      build_valid_reg + transfer + marker_write;
+      {{(ESTIMATE_W - SLOT_COUNT_W) {1'b0}}, write_count_reg} + open_valid[0] + open_valid[1] +
+      capture_valid_reg + (capture_valid_reg && capture_pair_reg) +
+      request_valid_reg + (request_valid_reg && request_pair_reg) +
+      build_valid_reg + (build_valid_reg && build_pair_reg) +
+      transfer + (transfer && s_hit_pair) + marker_write;
 
   // A resync empties every stage, so the port is ready from phase 0 of R
   always @* begin
@@ -529,7 +645,9 @@ module msf_intake_port #(
       .IN_W (NUM_VOTED),
       .OUT_W(VOTES_W)
   ) u_mismatch_count (
-      .bits ({ready_mismatch, queue_mismatch, open_mismatch, hit_mismatch, close_mismatch}),
+      .bits({
+        ready_mismatch, queue_mismatch, write_mismatch, open_mismatch, hit_mismatch, close_mismatch
+      }),
       .count(mismatch_sum)
   );
 
@@ -550,8 +668,11 @@ module msf_intake_port #(
   assign s_hit_ready = ready_reg && !rst;
 
   assign late_valid  = late_valid_reg;
+  assign late_pair   = late_pair_reg;
   assign late_seq    = late_seq_reg;
   assign oow_valid   = oow_valid_reg;
+  assign oow_pair    = oow_pair_reg;
+  assign pair_last_valid = pair_last_valid_reg;
   assign table_err_valid = table_err_valid_reg;
   assign table_err_seq = table_err_seq_reg;
   assign vote_mismatch_count = vote_mismatch_count_reg;

@@ -6,8 +6,8 @@ module msf_port_queue #(
     parameter WIDTH   = 24,
     parameter DEPTH   = `MSF_FIFO_DEPTH,
     parameter PTR_W   = `MSF_FIFO_PTR_W,
-    parameter WRITES  = 3,
-    parameter COUNT_W = 2
+    parameter WRITES  = 4,
+    parameter COUNT_W = 3
 ) (
     input                     clk,
     input                     rst,

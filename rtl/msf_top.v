@@ -19,6 +19,7 @@ module msf_top #(
     output [            NUM_PORTS-1:0] s_hit_ready,
     input  [            NUM_PORTS-1:0] s_hit_layer,
     input  [    NUM_PORTS*STRIP_W-1:0] s_hit_strip,
+    input  [            NUM_PORTS-1:0] s_hit_pair,
     input  [NUM_PORTS*`MSF_BCID_W-1:0] s_hit_bcid,
     input  [ NUM_PORTS*`MSF_BCR_W-1:0] s_hit_bcr,
     output [               LINK_W-1:0] m_link_data,
@@ -80,7 +81,9 @@ module msf_top #(
   wire [NUM_PORTS-1:0] mask_rd_bank;
   wire [NUM_PORTS*LAYER_W-1:0] mask_rd_layer;
   wire [NUM_PORTS*STRIP_W-1:0] mask_rd_strip;
-  wire [NUM_PORTS-1:0] mask_rd_bit;
+  wire [NUM_PORTS-1:0] mask_rd_pair;
+  wire [2*NUM_PORTS-1:0] mask_rd_bit;
+  wire [NUM_PORTS-1:0] mask_rd_first;
   wire [OFFSETS_W-1:0] offsets;
   wire [2*NUM_LAYERS*`MSF_Z_W-1:0] z_pos;
   wire [2*CFG4_W-1:0] threshold;
@@ -114,8 +117,11 @@ module msf_top #(
   wire [NUM_PORTS*ENTRY_W-1:0] head_entry;
   wire [NUM_PORTS-1:0] head_pop;
   wire [NUM_PORTS-1:0] late_valid;
+  wire [NUM_PORTS-1:0] late_pair;
   wire [NUM_PORTS*SEQ_W-1:0] late_seq;
   wire [NUM_PORTS-1:0] oow_valid;
+  wire [NUM_PORTS-1:0] oow_pair;
+  wire [NUM_PORTS-1:0] pair_last_valid;
   wire [NUM_PORTS*INTAKE_VOTES_W-1:0] intake_mismatch;
   wire [INC_W-1:0] merge_mismatch;
   wire [STEP_W-1:0] voter_mismatch;
@@ -202,6 +208,7 @@ module msf_top #(
   reg [STEP_W-1:0] vote_total_reg;
   wire [STEP_W-1:0] late_count;
   wire [STEP_W-1:0] oow_count;
+  wire [STEP_W-1:0] pair_last_count;
   wire [STEP_W-1:0] mask_err_count;
   wire [COUNTERS_W-1:0] counters;
 
@@ -313,7 +320,7 @@ module msf_top #(
       .mask_rd_bank(mask_rd_bank),
       .mask_rd_layer(mask_rd_layer),
       .mask_rd_strip(mask_rd_strip),
-      .mask_rd_bit(mask_rd_bit),
+      .mask_rd_bit(mask_rd_first),
       .mask_rd_err(mask_rd_err),
       .offsets(offsets),
       .z_pos(z_pos),
@@ -342,6 +349,11 @@ module msf_top #(
   genvar port;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
+
+      // Take the mask of the first strip alone until the mask tables read pairs
+      assign mask_rd_bit[2*port]   = mask_rd_first[port];
+      assign mask_rd_bit[2*port+1] = 1'b0;
+
       msf_intake_port #(
           .NUM_LAYERS(NUM_LAYERS),
           .NUM_STRIPS(NUM_STRIPS),
@@ -354,6 +366,7 @@ module msf_top #(
           .s_hit_ready(s_hit_ready[port]),
           .s_hit_layer(s_hit_layer[port]),
           .s_hit_strip(s_hit_strip[port*STRIP_W+:STRIP_W]),
+          .s_hit_pair(s_hit_pair[port]),
           .s_hit_bcid(s_hit_bcid[port*`MSF_BCID_W+:`MSF_BCID_W]),
           .s_hit_bcr(s_hit_bcr[port*`MSF_BCR_W+:`MSF_BCR_W]),
           .phase(phase),
@@ -367,14 +380,18 @@ module msf_top #(
           .mask_rd_bank(mask_rd_bank[port]),
           .mask_rd_layer(mask_rd_layer[port*LAYER_W+:LAYER_W]),
           .mask_rd_strip(mask_rd_strip[port*STRIP_W+:STRIP_W]),
-          .mask_rd_bit(mask_rd_bit[port]),
+          .mask_rd_pair(mask_rd_pair[port]),
+          .mask_rd_bit(mask_rd_bit[2*port+:2]),
           .mask_rd_err(mask_rd_err[port]),
           .head_valid(head_valid[port]),
           .head_entry(head_entry[port*ENTRY_W+:ENTRY_W]),
           .head_pop(head_pop[port]),
           .late_valid(late_valid[port]),
+          .late_pair(late_pair[port]),
           .late_seq(late_seq[port*SEQ_W+:SEQ_W]),
           .oow_valid(oow_valid[port]),
+          .oow_pair(oow_pair[port]),
+          .pair_last_valid(pair_last_valid[port]),
           .table_err_valid(table_err_valid[port]),
           .table_err_seq(table_err_seq[port*SEQ_W+:SEQ_W]),
           .vote_mismatch_count(intake_mismatch[port*INTAKE_VOTES_W+:INTAKE_VOTES_W])
@@ -582,20 +599,29 @@ module msf_top #(
   );
 
   // Count the port events of each cycle
+  // A dropped pair counts two hits
   msf_count_ones #(
-      .IN_W (NUM_PORTS),
+      .IN_W (2 * NUM_PORTS),
       .OUT_W(STEP_W)
   ) u_late_count (
-      .bits (late_valid),
+      .bits ({late_pair, late_valid}),
       .count(late_count)
+  );
+
+  msf_count_ones #(
+      .IN_W (2 * NUM_PORTS),
+      .OUT_W(STEP_W)
+  ) u_oow_count (
+      .bits ({oow_pair, oow_valid}),
+      .count(oow_count)
   );
 
   msf_count_ones #(
       .IN_W (NUM_PORTS),
       .OUT_W(STEP_W)
-  ) u_oow_count (
-      .bits (oow_valid),
-      .count(oow_count)
+  ) u_pair_last_count (
+      .bits (pair_last_valid),
+      .count(pair_last_count)
   );
 
   msf_count_ones #(
@@ -648,6 +674,7 @@ module msf_top #(
   assign counter_inc[`MSF_CNT_ORBITS*STEP_W+:STEP_W] = one_event(orbit_valid);
   assign counter_inc[`MSF_CNT_ORBIT_ERRORS*STEP_W+:STEP_W] = one_event(orbit_error_valid);
   assign counter_inc[`MSF_CNT_I2C_TIMEOUTS*STEP_W+:STEP_W] = one_event(i2c_timeout_valid);
+  assign counter_inc[`MSF_CNT_PAIRS_AT_LAST_STRIP*STEP_W+:STEP_W] = pair_last_count;
 
   // Add the corrected-register counts of the intake ports
   integer port_scan;
@@ -727,7 +754,7 @@ module msf_top #(
 
   // Pins and results whose units are not connected yet
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = &{1'b0, bcr_count, scrub_enable};
+  wire unused_inputs = &{1'b0, bcr_count, scrub_enable, mask_rd_pair};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -693,7 +693,7 @@ module msf_upset #(
     add_voted("u_coef", "u_init", Large ? 10 : 6);
     add_voted("u_coef", "u_copy", Large ? 27 : 15);
     add_voted("u_coef", "u_scrub", Large ? 29 : 17);
-    add_voted("gen_counter", "u_count", 16, NumCounters);
+    add_voted("gen_counter", "u_count", 16, `MSF_NUM_COUNTERS);
 
     // I2C target
     add_voted("u_i2c_target", "u_strap", 8);
@@ -713,7 +713,8 @@ module msf_upset #(
     add_voted("u_intake_port", "u_hit_capture", 16, ports);
     add_voted("u_intake_port", "u_hit_request", 9, ports);
     add_voted("u_intake_port", "u_hit_build", 9, ports);
-    add_voted("gen_layer", "u_open", 15 + 2 * StripW, 2 * ports);
+    add_voted("gen_layer", "u_open", 16 + 2 * StripW, 2 * ports);
+    add_voted("u_intake_port", "u_write_count", 3, ports);
     add_voted("u_intake_port", "u_ready", 1, ports);
     add_voted("u_queue", "u_wr_ptr", 5, ports);
     add_voted("u_queue", "u_rd_ptr", 5, ports);
