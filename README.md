@@ -61,9 +61,11 @@ the same for the small build.
 
 ## Features
 
-- Four (two) valid/ready hit ports at one strip hit per port per cycle,
-  lateness 0 to 6 by a history of (BCID, crossing-reset count) pairs, late and
-  out-of-window hits dropped and counted.
+- Four (two) valid/ready hit ports, each taking one strip or a pair of
+  adjacent strips of one layer per cycle, lateness 0 to 6 by a history of
+  (BCID, crossing-reset count) pairs, late and out-of-window hits dropped and
+  counted, and a pair at the last strip of a layer taken as one strip and
+  counted.
 - Strip mask of each crossing's own configuration bank, clusters per layer
   with a maximum width, centroids in 1/8 strips, close markers at cycle 63 and
   an ordered merge that closes crossings without costing a vote cycle, with a
@@ -163,9 +165,9 @@ reports them without failing. Nothing here fails CI.
   dropped in consecutive cycles step the visit address back from an address
   that has already stepped back, which should only repeat extra sweeps, but
   no test does that.
-- The intake's capture, request and cluster stages do not vote the hit's
-  valid bit, layer or strip, so an upset there can change, add or remove one
-  hit.
+- The intake's capture, request and cluster stages do not vote the
+  transfer's valid bit, layer, strip or pair bit, so an upset there can
+  change, add or remove one or two hits.
 - `CELL_PARITY_ERRORS` is checked in `accumulator_upsets` only as at most the
   cells hit, because a flipped cell can be overwritten by a write already in
   flight, or wait for a sweep pass beyond the end of the run.
