@@ -93,6 +93,7 @@ module tb_top #(
   wire [NUM_PORTS-1:0] s_hit_ready;
   wire [NUM_PORTS-1:0] s_hit_layer;
   wire [NUM_PORTS*STRIP_W-1:0] s_hit_strip;
+  wire [NUM_PORTS-1:0] s_hit_pair = '0;
   wire [NUM_PORTS*12-1:0] s_hit_bcid;
   wire [NUM_PORTS*3-1:0] s_hit_bcr;
   wire [LINK_W-1:0] m_link_data;
@@ -119,6 +120,7 @@ module tb_top #(
       .s_hit_ready(s_hit_ready),
       .s_hit_layer(s_hit_layer),
       .s_hit_strip(s_hit_strip),
+      .s_hit_pair(s_hit_pair),
       .s_hit_bcid(s_hit_bcid),
       .s_hit_bcr(s_hit_bcr),
       .m_link_data(m_link_data),
