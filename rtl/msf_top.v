@@ -83,7 +83,6 @@ module msf_top #(
   wire [NUM_PORTS*STRIP_W-1:0] mask_rd_strip;
   wire [NUM_PORTS-1:0] mask_rd_pair;
   wire [2*NUM_PORTS-1:0] mask_rd_bit;
-  wire [NUM_PORTS-1:0] mask_rd_first;
   wire [OFFSETS_W-1:0] offsets;
   wire [2*NUM_LAYERS*`MSF_Z_W-1:0] z_pos;
   wire [2*CFG4_W-1:0] threshold;
@@ -320,7 +319,8 @@ module msf_top #(
       .mask_rd_bank(mask_rd_bank),
       .mask_rd_layer(mask_rd_layer),
       .mask_rd_strip(mask_rd_strip),
-      .mask_rd_bit(mask_rd_first),
+      .mask_rd_pair(mask_rd_pair),
+      .mask_rd_bit(mask_rd_bit),
       .mask_rd_err(mask_rd_err),
       .offsets(offsets),
       .z_pos(z_pos),
@@ -349,11 +349,6 @@ module msf_top #(
   genvar port;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
-
-      // Take the mask of the first strip alone until the mask tables read pairs
-      assign mask_rd_bit[2*port]   = mask_rd_first[port];
-      assign mask_rd_bit[2*port+1] = 1'b0;
-
       msf_intake_port #(
           .NUM_LAYERS(NUM_LAYERS),
           .NUM_STRIPS(NUM_STRIPS),
@@ -754,7 +749,7 @@ module msf_top #(
 
   // Pins and results whose units are not connected yet
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = &{1'b0, bcr_count, scrub_enable, mask_rd_pair};
+  wire unused_inputs = &{1'b0, bcr_count, scrub_enable};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

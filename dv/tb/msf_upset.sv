@@ -666,25 +666,25 @@ module msf_upset #(
     // Configuration
     add_voted("u_config", "u_request", 26);
     add_voted("u_config", "u_post", 25);
-    add_voted("u_config", "u_z_pos", 2 * NUM_LAYERS * 8);
-    add_voted("u_config", "u_threshold", 8);
-    add_voted("u_config", "u_cluster_width", 8);
-    add_voted("u_config", "u_road_width", 16);
-    add_voted("u_config", "u_min_layers", 8);
-    add_voted("u_config", "u_qual_layers", 8);
-    add_voted("u_config", "u_qual_chi2", 16);
-    add_voted("u_config", "u_orbit_length", 12);
-    add_voted("u_config", "u_bcr_value", 12);
-    add_voted("u_config", "u_cal_delay", 8);
-    add_voted("u_config", "u_watchdog", 8);
-    add_voted("u_config", "u_scrub", 1);
-    add_voted("u_config", "u_refused", 2);
-    add_voted("u_config", "u_stages", 16);
-    add_voted("u_config", "u_coef_stage", 112);
-    add_voted("u_config", "u_read", Large ? 43 : 39);
-    add_voted("u_config", "u_capture", 120);
-    add_voted("u_config", "u_epoch", 22);
-    add_voted("u_config", "u_xing_table", 96);
+    add_voted("u_registers", "u_z_pos", 2 * NUM_LAYERS * 8);
+    add_voted("u_registers", "u_threshold", 8);
+    add_voted("u_registers", "u_cluster_width", 8);
+    add_voted("u_registers", "u_road_width", 16);
+    add_voted("u_registers", "u_min_layers", 8);
+    add_voted("u_registers", "u_qual_layers", 8);
+    add_voted("u_registers", "u_qual_chi2", 16);
+    add_voted("u_registers", "u_orbit_length", 12);
+    add_voted("u_registers", "u_bcr_value", 12);
+    add_voted("u_registers", "u_cal_delay", 8);
+    add_voted("u_registers", "u_watchdog", 8);
+    add_voted("u_registers", "u_scrub", 1);
+    add_voted("u_registers", "u_refused", 2);
+    add_voted("u_registers", "u_stages", 16);
+    add_voted("u_registers", "u_coef_stage", 112);
+    add_voted("u_register_read", "u_read", Large ? 43 : 39);
+    add_voted("u_register_read", "u_capture", 120);
+    add_voted("u_epoch_control", "u_epoch", 22);
+    add_voted("u_epoch_control", "u_xing_table", 96);
     add_voted("u_config", "u_report", 8);
     add_voted("u_tables", "u_mask_scrub_ptr", Large ? 8 : 6);
     add_voted("u_tables", "u_mask_scrub_stage", Large ? 9 : 7);
@@ -984,10 +984,14 @@ module msf_upset #(
     end
   endtask
 
-  // Read a table word as stored
+  // Read a table word as stored. Mask word w is word w/2 of the odd-strip
+  // table when w is odd and of the even-strip table otherwise.
   function automatic logic [255:0] table_word(table_t which, int word);
     case (which)
-      TableMask: return 256'(tb_top.dut.u_config.u_tables.mask_mem[word]);
+      TableMask: begin
+        if (word % 2 == 1) return 256'(tb_top.dut.u_config.u_tables.mask_odd_mem[word/2]);
+        return 256'(tb_top.dut.u_config.u_tables.mask_even_mem[word/2]);
+      end
       TableOffset: return 256'(tb_top.dut.u_config.u_tables.offset_mem[word]);
       default: return 256'(tb_top.dut.u_config.u_coef.u_coef_ram.mem[word]);
     endcase
@@ -1009,8 +1013,13 @@ module msf_upset #(
     case (which)
       TableMask: begin
         clean_word[int'(which)*TableKey+word] = table_word(which, word);
-        tb_top.dut.u_config.u_tables.mask_mem[word][code_bit] =
-            ~tb_top.dut.u_config.u_tables.mask_mem[word][code_bit];
+        if (word % 2 == 1) begin
+          tb_top.dut.u_config.u_tables.mask_odd_mem[word/2][code_bit] =
+              ~tb_top.dut.u_config.u_tables.mask_odd_mem[word/2][code_bit];
+        end else begin
+          tb_top.dut.u_config.u_tables.mask_even_mem[word/2][code_bit] =
+              ~tb_top.dut.u_config.u_tables.mask_even_mem[word/2][code_bit];
+        end
       end
       TableOffset: begin
         clean_word[int'(which)*TableKey+word] = table_word(which, word);
@@ -1048,9 +1057,11 @@ module msf_upset #(
   // Check that the tables hold codewords, because flips in plain data would go uncorrected
   function automatic bit tables_protected(int coef_ram);
     bit ok = 1;
-    if ($bits(tb_top.dut.u_config.u_tables.mask_mem[0]) != MaskCodeW) begin
-      problem($sformatf("mask words are %0d bits, not SECDED codewords of %0d",
-                        $bits(tb_top.dut.u_config.u_tables.mask_mem[0]), MaskCodeW));
+    if ($bits(tb_top.dut.u_config.u_tables.mask_even_mem[0]) != MaskCodeW ||
+        $bits(tb_top.dut.u_config.u_tables.mask_odd_mem[0]) != MaskCodeW) begin
+      problem($sformatf("mask words are %0d and %0d bits, not SECDED codewords of %0d",
+                        $bits(tb_top.dut.u_config.u_tables.mask_even_mem[0]),
+                        $bits(tb_top.dut.u_config.u_tables.mask_odd_mem[0]), MaskCodeW));
       ok = 0;
     end
     if ($bits(tb_top.dut.u_config.u_tables.offset_mem[0]) != OffsetCodeW) begin
