@@ -29,6 +29,7 @@ FCMD_CORRECTED = 16
 FCMD_DROPPED = 17
 ORBITS = 18
 ORBIT_ERRORS = 19
+PAIRS_AT_LAST_STRIP = 32
 I2C_MAX_KHZ = 1000
 COMMAND_COUNTERS = (RESYNCS, WATCHDOG_RESYNCS, FCMD_CORRECTED, FCMD_DROPPED, ORBITS, ORBIT_ERRORS)
 
@@ -83,6 +84,7 @@ def parse_hit(fields, build):
     strip = int(fields[4], 16)
     bcid = int(fields[5], 16)
     bcr = int(fields[6], 16)
+    pair = int(fields[7]) if len(fields) > 7 else 0
     if not 0 <= port < build.ports:
         raise LogError("port out of range")
 
@@ -93,9 +95,9 @@ def parse_hit(fields, build):
         layer += 2 * port
     else:
         raise LogError("layer not served by this port")
-    if not 0 <= strip < build.strips or not 0 <= bcid < 4096 or not 0 <= bcr < 8:
+    if not 0 <= strip < build.strips or not 0 <= bcid < 4096 or not 0 <= bcr < 8 or pair not in (0, 1):
         raise LogError("field out of range")
-    return (crossing, layer, strip, bcid, bcr)
+    return (crossing, layer, strip, bcid, bcr, pair)
 
 
 def parse_log(path, build):
@@ -128,7 +130,7 @@ def parse_log(path, build):
                     current.frames[slot] = words
                 elif current is None:
                     raise LogError("record before the first reset")
-                elif tag == "H" and len(fields) == 7:
+                elif tag == "H" and len(fields) in (7, 8):
                     current.hits.append(parse_hit(fields, build))
                 elif tag == "T" and len(fields) == 5:
                     current.truths.append((int(fields[1]), float(fields[2]), float(fields[3]),
@@ -470,6 +472,7 @@ class Checker:
             FCMD_DROPPED: exact(commands.dropped),
             ORBITS: exact(len(commands.orbit_acts)),
             ORBIT_ERRORS: exact(len(model.orbit_errors)),
+            PAIRS_AT_LAST_STRIP: exact(intake.pairs_at_last_strip),
         }
         queue_drops = seen.get(2)
         if not self.noframes and not run.upsets:
@@ -514,6 +517,8 @@ class Checker:
                 self.counter_mismatches += 1
                 self.fail(f"run {index}: counter {name} = {value}, expected {text}")
         required = REQUIRED_COUNTERS + ((APPLIES, APPLIES_REFUSED) if run.applies else ())
+        if intake.pair_transfers:
+            required += (PAIRS_AT_LAST_STRIP,)
         if run.upset_records:
             required += tuple(counter for counter in UPSET_COUNTERS if counter not in run.unpredicted)
         if run.transfers or run.withheld or run.held:
@@ -659,7 +664,7 @@ class Checker:
 
     def check_run(self, model, run, index):
         build = self.build
-        print(f"check: run {index} (line {run.line}): {len(run.hits)} hits, "
+        print(f"check: run {index} (line {run.line}): {len(run.hits)} transfers, "
               f"{len(run.frames)} frames, {len(run.truths)} truth tracks")
         schedule = self.start_schedule(model, run, index)
         self.held_frames = 0
@@ -670,6 +675,8 @@ class Checker:
         print(f"check: run {index}: {intake.accepted_hits} hits accepted, {intake.masked_hits} masked, "
               f"{intake.late_hits} late, {intake.out_of_window_hits} out of window, "
               f"{sum(len(clusters) for clusters in intake.clusters.values())} clusters")
+        print(f"check: run {index}: {intake.pair_transfers} pairs, "
+              f"{intake.pairs_at_last_strip} of them at the last strip")
         if intake.early_transfers:
             self.fail(f"run {index}: {intake.early_transfers} hits transferred before crossing "
                       f"{msf.FIRST_LIVE}")

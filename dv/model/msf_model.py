@@ -115,7 +115,7 @@ COUNTER_NAMES = (
     "RESYNCS", "WATCHDOG_RESYNCS", "FCMD_CORRECTED", "FCMD_DROPPED",
     "ORBITS", "ORBIT_ERRORS", "VOTES_TIMER", "VOTES_INTAKE", "VOTES_MERGE",
     "VOTES_VOTER", "VOTES_COLLECTOR", "VOTES_FITTER", "VOTES_FRAMER", "VOTES_CONFIG",
-    "VOTES_FCMD", "VOTES_I2C", "VOTES_COUNTERS", "I2C_TIMEOUTS",
+    "VOTES_FCMD", "VOTES_I2C", "VOTES_COUNTERS", "I2C_TIMEOUTS", "PAIRS_AT_LAST_STRIP",
 )
 COUNTER_BASE = 0x8100
 COUNTER_MAX = 0xFFFF
@@ -825,6 +825,8 @@ class Intake:
         self.masked_hits = 0
         self.early_transfers = 0
         self.accepted_hits = 0
+        self.pair_transfers = 0
+        self.pairs_at_last_strip = 0
 
         # Drops of hits transferred in the crossing before a resync, which the
         # flush may remove before they are counted
@@ -1078,60 +1080,72 @@ class Model:
     # Hit intake
 
     def intake(self, hits):
-        """Build the clusters of every crossing from hits in transfer order.
+        """Build the clusters of every crossing from transfers in transfer order.
 
-        Each hit is (crossing, layer, strip, bcid, bcr), crossing being the
-        one in which it was transferred.
+        Each transfer is (crossing, layer, strip, bcid, bcr) or (crossing, layer,
+        strip, bcid, bcr, pair), crossing being the one in which it was
+        transferred and strip its first strip.
         """
         result = Intake()
         clusters = result.clusters
         single = self.bank if len(self.schedule.epochs) == 1 else None
         timer = self.timer
+        last_strip = self.build.strips - 1
         open_clusters = [None] * self.build.layers
         before_resync = {resync - 1 for resync in self.resyncs}
 
-        for crossing, layer, strip, bcid, bcr in hits:
+        for crossing, layer, strip, bcid, bcr, *rest in hits:
             if crossing < FIRST_LIVE:
                 result.early_transfers += 1
 
-            # Match the crossing history
+            # Take a pair at the last strip as a single hit
+            pair = bool(rest and rest[0])
+            if pair:
+                result.pair_transfers += 1
+                if strip == last_strip:
+                    result.pairs_at_last_strip += 1
+                    pair = False
+            count = 2 if pair else 1
+
+            # Match the crossing history, once for both hits of a pair
             lateness = timer.lateness(crossing, bcid, bcr)
             if lateness is None:
-                result.out_of_window_hits += 1
+                result.out_of_window_hits += count
                 if crossing in before_resync:
-                    result.uncertain_out_of_window += 1
+                    result.uncertain_out_of_window += count
                 continue
             # Count a late hit of a crossing before the first live one as out of
             # window, because that crossing never had a window to be late for.
             owner = crossing - lateness
             if owner < (self.first_live(crossing) if self.resyncs else FIRST_LIVE):
-                result.out_of_window_hits += 1
+                result.out_of_window_hits += count
                 if crossing in before_resync:
-                    result.uncertain_out_of_window += 1
+                    result.uncertain_out_of_window += count
                 continue
             if lateness >= LATE_LATENESS:
-                result.late_hits += 1
+                result.late_hits += count
                 result.late_crossings.add(owner)
                 if crossing in before_resync:
-                    result.uncertain_late += 1
+                    result.uncertain_late += count
                 continue
 
-            # Apply the strip mask of the crossing's bank
+            # Mask and cluster each hit in strip order
             bank = single or self.bank_of(owner)
-            if bank.strip_mask[layer][strip]:
-                result.masked_hits += 1
-                continue
-            result.accepted_hits += 1
+            for hit in range(strip, strip + count):
+                if bank.strip_mask[layer][hit]:
+                    result.masked_hits += 1
+                    continue
+                result.accepted_hits += 1
 
-            # Extend or replace the open cluster
-            current = open_clusters[layer]
-            if (current is not None and current[0] == owner and strip == current[2] + 1
-                    and current[2] - current[1] + 1 < bank.cluster_width):
-                current[2] = strip
-                continue
-            if current is not None:
-                clusters.setdefault(current[0], []).append((layer, (current[1] + current[2]) * 4))
-            open_clusters[layer] = [owner, strip, strip]
+                # Extend or replace the open cluster
+                current = open_clusters[layer]
+                if (current is not None and current[0] == owner and hit == current[2] + 1
+                        and current[2] - current[1] + 1 < bank.cluster_width):
+                    current[2] = hit
+                    continue
+                if current is not None:
+                    clusters.setdefault(current[0], []).append((layer, (current[1] + current[2]) * 4))
+                open_clusters[layer] = [owner, hit, hit]
 
         # Close every window. Emitting at the end gives the same clusters as
         # closing crossing n at n + 7, because no hit of n is accepted later.

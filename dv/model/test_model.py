@@ -182,6 +182,104 @@ def test_lateness():
     check("orbit wrap bcid above orbit", model.timer.lateness(100, 20, 0), None)
 
 
+def test_pairs():
+    build = msf.BUILDS["large"]
+    last = build.strips - 1
+
+    # Extend the open cluster, split at the width and meet another crossing
+    model = msf.Model(build, make_config(build, [0] * 8, CUTS))
+    hits = [
+        (100, 0, 10, 100, 0, 0), (100, 0, 11, 100, 0, 1),
+        (100, 1, 20, 100, 0, 0), (100, 1, 21, 100, 0, 0), (100, 1, 22, 100, 0, 1),
+        (100, 2, 80, 99, 0, 0), (100, 2, 81, 100, 0, 1),
+        (100, 3, 40, 100, 0, 1), (100, 3, 42, 100, 0, 1),
+    ]
+    intake = model.intake(hits)
+    check("pair extends the open cluster", sorted(c for c in intake.clusters[100] if c[0] == 0),
+          [(0, 88)])
+    check("pair split at width 3", sorted(c for c in intake.clusters[100] if c[0] == 1),
+          [(1, 168), (1, 184)])
+    check("pair after another crossing",
+          (intake.clusters[99], [c for c in intake.clusters[100] if c[0] == 2]), ([(2, 640)], [(2, 652)]))
+    check("adjacent pairs", [c for c in intake.clusters[100] if c[0] == 3], [(3, 328), (3, 344)])
+    check("pair hits", (intake.accepted_hits, intake.pair_transfers, intake.pairs_at_last_strip),
+          (14, 5, 0))
+
+    # Split pairs at widths 1 and 2, width 0 acting as 1
+    for width, expected in ((0, [(0, 232), (0, 240), (0, 248)]), (1, [(0, 232), (0, 240), (0, 248)]),
+                            (2, [(0, 236), (0, 248)])):
+        cuts = dict(CUTS)
+        cuts[msf.CLUSTER_WIDTH] = width
+        model = msf.Model(build, make_config(build, [0] * 8, cuts))
+        intake = model.intake([(100, 0, 29, 100, 0, 0), (100, 0, 30, 100, 0, 1)])
+        check(f"pair at width {width}", intake.clusters[100], expected)
+
+    # Mask each strip of a pair on its own
+    masked = [(1, 60), (1, 71), (2, 5), (2, 6)]
+    model = msf.Model(build, make_config(build, [0] * 8, CUTS, masked=masked))
+    hits = [(100, 1, 59, 100, 0, 0), (100, 1, 60, 100, 0, 1), (100, 1, 70, 100, 0, 1),
+            (100, 2, 5, 100, 0, 1)]
+    intake = model.intake(hits)
+    check("pair with one strip masked", intake.clusters[100], [(1, 472), (1, 488), (1, 560)])
+    check("masked pair hits", (intake.masked_hits, intake.accepted_hits), (4, 3))
+
+    # Take a pair at the last strip as one hit, late and on time
+    model = msf.Model(build, make_config(build, [0] * 8, CUTS))
+    hits = [(100, 4, last - 1, 100, 0, 0), (100, 4, last, 100, 0, 1),
+            (100, 5, last, 100, 0, 1),
+            (100, 6, last, 93, 0, 1), (100, 6, 7, 93, 0, 1),
+            (100, 7, last, 101, 0, 1), (100, 7, 7, 101, 0, 1),
+            (100, 7, 30, 94, 0, 1)]
+    intake = model.intake(hits)
+    check("pair at the last strip", sorted(intake.clusters[100]),
+          [(4, 8 * last - 4), (5, 8 * last)])
+    check("pair at lateness 6", intake.clusters[94], [(7, 244)])
+    check("pairs at the last strip counted", intake.pairs_at_last_strip, 4)
+    check("late and out-of-window pairs", (intake.late_hits, intake.out_of_window_hits), (3, 3))
+    check("late crossing of a pair", sorted(intake.late_crossings), [93])
+
+    small = msf.BUILDS["small"]
+    model = msf.Model(small, make_config(small, [0] * 4, CUTS))
+    intake = model.intake([(100, layer, small.strips - 1, 100, 0, 1) for layer in range(4)])
+    check("small pairs at the last strip", (sorted(intake.clusters[100]), intake.pairs_at_last_strip),
+          ([(layer, 8 * (small.strips - 1)) for layer in range(4)], 4))
+
+
+def test_pair_checker():
+    os.makedirs(BUILD_DIR, exist_ok=True)
+    build = msf.BUILDS["small"]
+    config_lines = ["B 0 600 fd", "B 0 601 ff", "B 0 602 1", "B 0 603 3"]
+    config_lines += [f"B 0 {offset:x} {value:x}" for offset, value in CUTS.items()]
+    packed = 13421773 | 67108864 << 80
+    config_lines += [f"B 0 {0x10f0 + byte:x} {packed >> (8 * byte) & 0xFF:x}" for byte in range(15)]
+
+    # Write a log with a track of pairs and a pair at the last strip in crossing 100
+    alignment = " ".join(f"{word:x}" for word in msf.alignment_frame(build))
+    log = ["R"] + [f"F {slot} {alignment}" for slot in range(msf.FIRST_LIVE_SLOT)]
+    transfers = [(100, 0, 0, 100, 1), (100, 0, 1, 101, 1), (100, 1, 0, 101, 1), (100, 1, 1, 102, 0),
+                 (100, 1, 1, build.strips - 1, 1)]
+    model = msf.Model(build, msf.Config.parse(config_lines))
+    intake = model.intake([(x, 2 * p + l, s, 100, 0, pair) for x, p, l, s, pair in transfers])
+    for slot in range(msf.FIRST_LIVE_SLOT, 130):
+        if slot == 100:
+            log += [f"H {x} {p} {l} {s:x} 64 0 {pair}" for x, p, l, s, pair in transfers]
+        words = model.crossing(slot - msf.LATENCY, intake).words
+        log.append(f"F {slot} " + " ".join(f"{word:x}" for word in words))
+    log += [f"N {counter} 0" for counter in range(6)] + ["N 20 1", "C fit"]
+
+    check("checker passes with pairs", run_checker("pairs", config_lines, log), (0, "PASS"))
+    bad = [line if line != "N 20 1" else "N 20 0" for line in log]
+    code, last = run_checker("pairs_counter", config_lines, bad)
+    check("checker catches PAIRS_AT_LAST_STRIP", (code, last.startswith("FAIL")), (1, True))
+    bad = [line for line in log if line != "N 20 1"]
+    code, last = run_checker("pairs_missing", config_lines, bad)
+    check("checker needs PAIRS_AT_LAST_STRIP", (code, last.startswith("FAIL")), (1, True))
+    bad = [line.replace(" 64 0 1", " 64 0 0") if line.startswith("H 100 0 0 64 ") else line
+           for line in log]
+    code, last = run_checker("pairs_bit", config_lines, bad)
+    check("checker catches a lost pair bit", (code, last.startswith("FAIL")), (1, True))
+
+
 def test_candidates():
     build = msf.BUILDS["large"]
     model = msf.Model(build, make_config(build, [0] * 8, CUTS))
@@ -619,7 +717,8 @@ def test_registers():
 
 def main():
     for test in (test_crc, test_alignment, test_small_frame, test_clusters, test_lateness,
-                 test_candidates, test_vote_random, test_fit, test_checker, test_held_checker,
+                 test_pairs, test_pair_checker, test_candidates, test_vote_random, test_fit,
+                 test_checker, test_held_checker,
                  test_vote_upsets, test_epoch, test_fcmd_decode, test_commands, test_resync,
                  test_registers):
         print(f"test: {test.__name__}")
