@@ -43,6 +43,7 @@ TESTS = (
     "accumulator_upsets",
     "dr5_upsets",
     "marker_upsets",
+    "pairs",
 )
 
 # Bank layout offsets
@@ -80,7 +81,10 @@ COMMAND_GLOBALS = {
 
 # Tests that start with the shadow bank equal to the live bank
 BOTH_BANKS = ("epoch", "fcmd", "epoch_resync", "regs", "reset_alone", "reset_ports", "epoch_double",
-              "epoch_partial", "epoch_rewrite")
+              "epoch_partial", "epoch_rewrite", "pairs")
+
+# Strips that the pair test masks on every layer, one odd and one even
+PAIR_MASKED = (41, 52)
 
 SLOPE_LIMIT = 8  # 1/8 strips per z unit at 45 degrees
 PITCH_Z = 32
@@ -172,6 +176,13 @@ def generate(build, test, seed):
         for layer in range(layers):
             for _ in range(2):
                 strip = rng.randrange(params["strips"])
+                address = MASK_BASE + MASK_STRIDE * layer + strip // 8
+                bank[address] = bank.get(address, 0) | 1 << (strip % 8)
+
+    # Mask an odd and an even strip of every layer in the pair test
+    if test == "pairs":
+        for layer in range(layers):
+            for strip in PAIR_MASKED:
                 address = MASK_BASE + MASK_STRIDE * layer + strip // 8
                 bank[address] = bank.get(address, 0) | 1 << (strip % 8)
 

@@ -12,6 +12,7 @@ module msf_frontend #(
     input      [        NUM_PORTS-1:0] s_hit_ready,
     output reg [        NUM_PORTS-1:0] s_hit_layer,
     output reg [NUM_PORTS*STRIP_W-1:0] s_hit_strip,
+    output reg [        NUM_PORTS-1:0] s_hit_pair,
     output reg [     NUM_PORTS*12-1:0] s_hit_bcid,
     output reg [      NUM_PORTS*3-1:0] s_hit_bcr
 );
@@ -40,6 +41,8 @@ module msf_frontend #(
 
   // Port statistics
   int transfers[NUM_PORTS];
+  int strips_sent[NUM_PORTS];
+  int pairs_sent[NUM_PORTS];
   int stall_cycles[NUM_PORTS];
   int longest_stall[NUM_PORTS];
   int last_transfer_cycle[NUM_PORTS];
@@ -57,10 +60,19 @@ module msf_frontend #(
   int delayed_cycles;
   int replay_late_strips;
 
+  // Transfers that carry a run of strips, two adjacent strips a pair
+  function automatic int transfers_for(int strips);
+    return (strips + 1) / 2;
+  endfunction
+
+  function automatic int cluster_transfers(cluster_t item);
+    return transfers_for(item.last_strip - item.first_strip + 1);
+  endfunction
+
   // Cycles left between release and deadline, or the release for clusters sent late on purpose
   function automatic int urgency(cluster_t item);
-    int width = item.last_strip - item.first_strip + 1;
-    if (item.deadline == NoDeadline || item.release_cycle + width - 1 > item.deadline) begin
+    if (item.deadline == NoDeadline ||
+        item.release_cycle + cluster_transfers(item) - 1 > item.deadline) begin
       return item.release_cycle;
     end
     return item.deadline;
@@ -68,7 +80,7 @@ module msf_frontend #(
 
   function automatic bit on_time(cluster_t item);
     return item.deadline != NoDeadline &&
-        item.release_cycle + item.last_strip - item.first_strip <= item.deadline;
+        item.release_cycle + cluster_transfers(item) - 1 <= item.deadline;
   endfunction
 
   // Order two clusters by deadline, then by push order
@@ -90,6 +102,7 @@ module msf_frontend #(
     int remaining = 0;
     int chosen;
     int earliest;
+    int carried;
     replay_late_strips = 0;
 
     // Copy the queues of the port's layers
@@ -108,12 +121,13 @@ module msf_frontend #(
       end
     end
 
-    // Retire the strip presented in this cycle
+    // Retire the transfer presented in this cycle
     if (!rst && current_layer[port] >= 0) begin
       foreach (items[i]) begin
         if (item_layer[i] == current_layer[port] && item_started[i]) begin
-          strips_left[i]--;
-          if (on_time(items[i]) && now > items[i].deadline) replay_late_strips++;
+          carried = (strips_left[i] > 1) ? 2 : 1;
+          strips_left[i] -= carried;
+          if (on_time(items[i]) && now > items[i].deadline) replay_late_strips += carried;
           if (strips_left[i] == 0) begin
             remaining--;
             item_started[i] = 0;
@@ -147,8 +161,9 @@ module msf_frontend #(
         continue;
       end
       item_started[chosen] = 1;
-      strips_left[chosen]--;
-      if (on_time(items[chosen]) && now > items[chosen].deadline) replay_late_strips++;
+      carried = (strips_left[chosen] > 1) ? 2 : 1;
+      strips_left[chosen] -= carried;
+      if (on_time(items[chosen]) && now > items[chosen].deadline) replay_late_strips += carried;
       if (strips_left[chosen] == 0) begin
         remaining--;
         item_started[chosen] = 0;
@@ -159,8 +174,8 @@ module msf_frontend #(
   endfunction
 
   // Tell whether no order at all can meet a deadline of a port
-  // Every interval from a possible start to the deadline must hold the strips that can start
-  // in it and are due by the deadline. A strip starts no earlier than its own crossing, or with
+  // Every interval from a possible start to the deadline must hold the transfers that can start
+  // in it and are due by the deadline. A transfer starts no earlier than its own crossing, or with
   // keep_arrivals no earlier than its cluster's release. Failing that bound is independent of
   // the order the model picks and of the rule that keeps a cluster's strips together.
   function automatic bit beyond_bandwidth(int port, int deadline, bit keep_arrivals);
@@ -190,8 +205,8 @@ module msf_frontend #(
           start = keep_arrivals ? item.release_cycle : item.deadline - WindowLast;
           if (start < now || (i == 0 && started[layer])) start = now;
           if (start < starts[k]) continue;
-          left = (i == 0 && started[layer]) ? item.last_strip - next_strip[layer] + 1 :
-              item.last_strip - item.first_strip + 1;
+          left = (i == 0 && started[layer]) ?
+              transfers_for(item.last_strip - next_strip[layer] + 1) : cluster_transfers(item);
           demand += left;
         end
       end
@@ -248,7 +263,7 @@ module msf_frontend #(
       if (layer_queue[layer][position].release_cycle <= earliest_release) begin
 
         // Try later releases
-        latest_release = deadline - (last_strip - first_strip);
+        latest_release = deadline - cluster_transfers(item) + 1;
         for (int later = original_release + 1; later <= latest_release; later++) begin
           layer_queue[layer][position].release_cycle = later;
           if (replay_misses(port) <= misses_before && replay_late_strips <= late_before) begin
@@ -320,6 +335,7 @@ module msf_frontend #(
     s_hit_valid = '0;
     s_hit_layer = '0;
     s_hit_strip = '0;
+    s_hit_pair = '0;
     s_hit_bcid = '0;
     s_hit_bcr = '0;
     push_count = 0;
@@ -337,6 +353,8 @@ module msf_frontend #(
     for (int port = 0; port < NUM_PORTS; port++) begin
       current_layer[port] = -1;
       transfers[port] = 0;
+      strips_sent[port] = 0;
+      pairs_sent[port] = 0;
       stall_cycles[port] = 0;
       longest_stall[port] = 0;
       last_transfer_cycle[port] = 0;
@@ -355,26 +373,30 @@ module msf_frontend #(
     int chosen_index;
     cluster_t head;
     cluster_t picked;
+    int carried;
 
     next_cycle = rst ? 0 : int'(cycle_count) + 1;
     for (int port = 0; port < NUM_PORTS; port++) begin
 
-      // Retire a transferred hit
+      // Retire a transferred strip or pair
       if (!rst && s_hit_valid[port] && current_layer[port] >= 0) begin
         if (s_hit_ready[port]) begin
           layer = current_layer[port];
           head  = layer_queue[layer][0];
-          $fdisplay(log_fd, "H %0d %0d %0d %0h %0h %0h", cycle_count / XingCycles, port, layer,
-                    next_strip[layer], head.bcid, head.bcr);
-          if (on_time(head) && int'(cycle_count) > head.deadline) late_strips++;
+          carried = s_hit_pair[port] ? 2 : 1;
+          $fdisplay(log_fd, "H %0d %0d %0d %0h %0h %0h %0d", cycle_count / XingCycles, port, layer,
+                    next_strip[layer], head.bcid, head.bcr, s_hit_pair[port]);
+          if (on_time(head) && int'(cycle_count) > head.deadline) late_strips += carried;
           transfers[port]++;
+          strips_sent[port] += carried;
+          if (s_hit_pair[port]) pairs_sent[port]++;
           last_transfer_cycle[port] = cycle_count;
           stall_cycles[port] = 0;
-          if (next_strip[layer] == head.last_strip) begin
+          if (next_strip[layer] + carried > head.last_strip) begin
             void'(layer_queue[layer].pop_front());
             started[layer] = 0;
           end else begin
-            next_strip[layer]++;
+            next_strip[layer] += carried;
           end
           current_layer[port] = -1;
         end else begin
@@ -416,13 +438,14 @@ module msf_frontend #(
         end
       end
 
-      // Present the chosen hit
+      // Present the chosen strip, paired with the next one of its cluster
       if (current_layer[port] >= 0) begin
         layer = current_layer[port];
         head  = layer_queue[layer][0];
         s_hit_valid[port] <= 1'b1;
         s_hit_layer[port] <= layer[0];
         s_hit_strip[port*STRIP_W+:STRIP_W] <= STRIP_W'(next_strip[layer]);
+        s_hit_pair[port] <= next_strip[layer] < head.last_strip;
         s_hit_bcid[port*12+:12] <= 12'(head.bcid);
         s_hit_bcr[port*3+:3] <= 3'(head.bcr);
       end else begin

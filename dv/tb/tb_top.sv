@@ -69,6 +69,7 @@ module tb_top #(
   localparam integer CntFcmdDropped = 17;
   localparam integer CntOrbits = 18;
   localparam integer CntOrbitErrors = 19;
+  localparam integer CntPairsAtLastStrip = 32;
 
   // Stimulus timing
   localparam integer FirstLiveXing = InitXings;
@@ -93,6 +94,7 @@ module tb_top #(
   wire [NUM_PORTS-1:0] s_hit_ready;
   wire [NUM_PORTS-1:0] s_hit_layer;
   wire [NUM_PORTS*STRIP_W-1:0] s_hit_strip;
+  wire [NUM_PORTS-1:0] s_hit_pair;
   wire [NUM_PORTS*12-1:0] s_hit_bcid;
   wire [NUM_PORTS*3-1:0] s_hit_bcr;
   wire [LINK_W-1:0] m_link_data;
@@ -119,6 +121,7 @@ module tb_top #(
       .s_hit_ready(s_hit_ready),
       .s_hit_layer(s_hit_layer),
       .s_hit_strip(s_hit_strip),
+      .s_hit_pair(s_hit_pair),
       .s_hit_bcid(s_hit_bcid),
       .s_hit_bcr(s_hit_bcr),
       .m_link_data(m_link_data),
@@ -143,6 +146,7 @@ module tb_top #(
       .s_hit_ready(s_hit_ready),
       .s_hit_layer(s_hit_layer),
       .s_hit_strip(s_hit_strip),
+      .s_hit_pair(s_hit_pair),
       .s_hit_bcid(s_hit_bcid),
       .s_hit_bcr(s_hit_bcr)
   );
@@ -904,6 +908,8 @@ module tb_top #(
   task automatic test_loss();
     int count;
     int strips_sent = 0;
+    int transfers_made = 0;
+    int pairs_sent = 0;
     bit writes_done = 0;
     real mean = 6.0;
 
@@ -940,7 +946,13 @@ module tb_top #(
         tb_error($sformatf("port %0d held for %0d cycles", port, u_frontend.longest_stall[port]));
     end
     u_frontend.report();
-    for (int port = 0; port < NUM_PORTS; port++) strips_sent += u_frontend.transfers[port];
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      strips_sent += u_frontend.strips_sent[port];
+      transfers_made += u_frontend.transfers[port];
+      pairs_sent += u_frontend.pairs_sent[port];
+    end
+    $display("tb: loss at mean %.2f: %0d strips in %0d transfers, %0d of them pairs", mean,
+             strips_sent, transfers_made, pairs_sent);
     $display("tb: loss at mean %.2f: %0d strips sent, %0d late by port bandwidth, %0d sent late",
              mean, strips_sent, u_frontend.unmet_strips, u_frontend.late_strips);
     $display("tb: loss at mean %.2f: %0d late and %0d out-of-window hits dropped by the block",
@@ -1663,6 +1675,7 @@ module tb_top #(
       end
       $fdisplay(log_fd, "N %0h %0h", index, value);
     end
+    $fdisplay(log_fd, "N %0h %0h", CntPairsAtLastStrip, counter(CntPairsAtLastStrip));
 
     // Expect no vote correction and no timeout beyond those the test made
     for (int index = (first > NUM_COUNTERS) ? first : NUM_COUNTERS; index < first + count; index++) begin
@@ -2135,6 +2148,218 @@ module tb_top #(
     log_counters_by_pins();
   endtask
 
+  // Strip pairs
+
+  localparam integer PairBase = 100;
+  localparam integer PairApply = 110;
+  localparam integer PairSecondApply = 200;
+  localparam integer PairResyncCommand = 230;
+  localparam integer PairMarginFirst = 130;
+  localparam integer PairMarginSecond = 160;
+  localparam integer PairSlotsPerLayer = 4;
+
+  // Queue a pair whose first strip is the last strip of its layer
+  // The cluster runs one strip past the layer, so the front end sends it as one pair.
+  function automatic void send_last_pair(int xing, int layer, int release_at);
+    u_frontend.push_cluster(layer, NUM_STRIPS - 1, NUM_STRIPS, bcid_of(xing), bcr_of(xing),
+                            release_at, XingCycles * xing + WindowCycles - 1);
+    clusters_sent++;
+    if (xing > last_tag_xing) last_tag_xing = xing;
+  endfunction
+
+  // Queue pairs that extend an open cluster and pairs split by the cluster width on every layer
+  function automatic void pair_shapes(int xing, int release_at, bit all_shapes);
+    int strip;
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      strip = PairBase + 16 * layer;
+      send_cluster(xing, layer, strip, strip, release_at);
+      send_cluster(xing, layer, strip + 1, strip + 2, release_at);
+      send_cluster(xing, layer, strip + 6, strip + 7, release_at);
+      if (!all_shapes) continue;
+      send_cluster(xing, layer, strip + 8, strip + 9, release_at);
+      send_cluster(xing, layer, strip + 12, strip + 14, release_at);
+    end
+  endfunction
+
+  // Queue pairs with either strip masked, the configuration masking strips 41 and 52
+  function automatic void pair_masks(int xing, int release_at);
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      if (layer % 2 == 0) begin
+        send_cluster(xing, layer, 40, 41, release_at);
+        send_cluster(xing, layer, 52, 53, release_at);
+      end else begin
+        send_cluster(xing, layer, 41, 42, release_at);
+        send_cluster(xing, layer, 50, 50, release_at);
+        send_cluster(xing, layer, 51, 52, release_at);
+        send_cluster(xing, layer, 53, 53, release_at);
+      end
+    end
+  endfunction
+
+  // Queue a pair at the last strip of every layer, which makes a segment along the chamber edge
+  function automatic void pair_last_strips(int xing, int release_at, bit after_open);
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      if (after_open) send_cluster(xing, layer, NUM_STRIPS - 2, NUM_STRIPS - 2, release_at);
+      send_last_pair(xing, layer, release_at);
+    end
+  endfunction
+
+  // Queue a pair at lateness 6, and a pair and a pair at the last strip at lateness 7
+  function automatic void pair_lateness(int xing);
+    int port = random_range(0, NUM_PORTS - 1);
+    int other = (port + 1) % NUM_PORTS;
+    send_cluster(xing, 2 * port, 60, 61,
+                 XingCycles * (xing + MaxJitter) + random_range(0, XingCycles - 2));
+    send_cluster(xing, 2 * other + 1, 70, 71,
+                 XingCycles * (xing + MaxJitter + 1) + random_range(1, XingCycles - 1));
+    send_last_pair(xing, 2 * other, XingCycles * (xing + MaxJitter + 1));
+  endfunction
+
+  // Queue pairs in the last cycle of a window, one extending an open cluster, and one in the
+  // close cycle itself
+  function automatic void pair_close(int xing);
+    int close_cycle = XingCycles * xing + WindowCycles;
+    int port = random_range(0, NUM_PORTS - 1);
+    int other = (port + 1) % NUM_PORTS;
+    send_cluster(xing, 2 * port + 1, 90, 91, close_cycle - 3);
+    send_cluster(xing, 2 * port, 80, 80, close_cycle - 2);
+    send_cluster(xing, 2 * port, 81, 82, close_cycle - 1);
+    send_cluster(xing, 2 * port + 1, 92, 93, close_cycle);
+    send_cluster(xing, 2 * other, 84, 85, close_cycle - 1);
+  endfunction
+
+  // Queue pairs of the last crossing of an epoch, sent after the switch, and of the first
+  // crossing of the new epoch on the same strips
+  function automatic void pair_epoch(int first_xing);
+    int strip;
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      strip = PairBase + 16 * layer;
+      send_cluster(first_xing - 1, layer, strip, strip + 1, XingCycles * (first_xing + 1));
+      send_cluster(first_xing - 1, layer, strip + 8, strip + 10, XingCycles * (first_xing + 1));
+      send_cluster(first_xing, layer, strip + 2, strip + 3, XingCycles * (first_xing + 1) + 1);
+    end
+  endfunction
+
+  // Queue pairs around a resync acting at the start of crossing resync
+  function automatic void pair_resync(int resync);
+    int last_cycle = XingCycles * resync - 1;
+    for (int tag = resync - MaxJitter; tag < resync; tag++) begin
+      send_cluster(tag, tag % NUM_LAYERS, 20 + 4 * (tag % 8), 21 + 4 * (tag % 8),
+                   last_cycle - 8 + (tag - resync + MaxJitter));
+    end
+    send_cluster(resync - 8, 0, 30, 31, last_cycle);
+    send_last_pair(resync - 1, NUM_LAYERS - 1, last_cycle);
+    send_cluster(resync - 2, 1, 40, 41, last_cycle + 2);
+    send_cluster(resync, NUM_LAYERS - 2, 50, 51, last_cycle + 2);
+    send_last_pair(resync, NUM_LAYERS - 1, last_cycle + 3);
+  endfunction
+
+  // Fill one port with back-to-back pairs at cluster width 1 while its head marker waits
+  // for the other port, which holds its marker of the crossing behind eight pairs. The
+  // second layer keeps a cluster open into each close cycle, so a close writes a marker and
+  // that open cluster in the cycle in which a pair writes two clusters.
+  function automatic void pair_ready_margin(int xing, int port, int other);
+    int start = XingCycles * xing;
+    int used[int];
+    int close_cycle;
+    int layer;
+    int tag;
+    int strip = 8;
+    bit before_close;
+
+    // Hold the other port's marker
+    for (int index = 0; index < 8; index++) begin
+      send_cluster(xing, 2 * other + index % 2, 20 + 4 * index, 21 + 4 * index, start + 55 + index);
+    end
+    send_cluster(xing, 2 * port, 200, 201, start + 56);
+
+    // Send a pair in every cycle from cycle 65 to 96
+    for (int cycle = 65; cycle <= 96; cycle++) begin
+      close_cycle = WindowCycles + XingCycles * ((cycle - WindowCycles + 4) / XingCycles);
+      before_close = close_cycle >= cycle && close_cycle - cycle <= 4 && close_cycle > WindowCycles;
+      if (before_close && close_cycle - cycle == 4) begin
+        layer = 2 * port + 1;
+        tag = xing + (close_cycle - WindowCycles) / XingCycles;
+      end else begin
+        layer = 2 * port + ((before_close || cycle % 2 == 0) ? 0 : 1);
+        tag = (start + cycle) / XingCycles;
+        while (used.exists(2 * tag + layer % 2) && used[2*tag+layer%2] >= PairSlotsPerLayer) tag--;
+      end
+      if (!used.exists(2 * tag + layer % 2)) used[2*tag+layer%2] = 0;
+      used[2*tag+layer%2]++;
+      send_cluster(tag, layer, strip, strip + 1, start + cycle);
+      strip = (strip + 4 > NUM_STRIPS - 16) ? 8 : strip + 4;
+    end
+  endfunction
+
+  // Test: pairs at every cluster rule, masked, at the last strip, late, at a close, across an
+  // epoch switch and a resync, and at the ready margin
+  task automatic test_pairs();
+    for (int xing = FirstTrafficXing; xing < FirstTrafficXing + crossings; xing++) begin
+      wait_xing(xing);
+      case (xing)
+        68: pair_shapes(xing, XingCycles * xing + 2, 1);
+        72: pair_masks(xing, XingCycles * xing + 1);
+        76: pair_last_strips(xing, XingCycles * (xing + 2), 0);
+        78: pair_last_strips(xing, XingCycles * (xing + 1) + 2, 1);
+        80, 84, 216: pair_lateness(xing);
+        90, 94, 124: pair_close(xing);
+
+        // Switch to cluster width 1 and mask a strip of the epoch test in the new bank
+        100: begin
+          deposit_byte(1, AddrClusterWidth, 1);
+          deposit_byte(1, AddrMask + (PairBase + 2) / 8,
+                       int'(bank_byte[1][AddrMask+(PairBase+2)/8]) | 1 << ((PairBase + 2) % 8));
+        end
+        PairApply, PairSecondApply: begin
+          send_command(xing, random_range(0, 8), CodeApply);
+          $display("tb: apply in crossing %0d", xing);
+        end
+        PairApply + 1: pair_epoch(PairApply + CommandDelay);
+        118: pair_shapes(xing, XingCycles * xing + 2, 0);
+        120: pair_masks(xing, XingCycles * xing + 1);
+        122: pair_last_strips(xing, XingCycles * (xing + 1), 1);
+
+        // Fill the ports at cluster width 1
+        PairMarginFirst - 1: pair_ready_margin(PairMarginFirst, 0, 1);
+        PairMarginSecond - 1: pair_ready_margin(PairMarginSecond, NUM_PORTS - 1, 0);
+        PairMarginFirst + 6, PairMarginSecond + 6: begin
+          for (int port = 0; port < NUM_PORTS; port++) u_frontend.longest_stall[port] = 0;
+        end
+        PairMarginFirst + 13, PairMarginSecond + 13: begin
+          $display("tb: ready margin at width 1, port stalls %0d and %0d cycles",
+                   u_frontend.longest_stall[0], u_frontend.longest_stall[NUM_PORTS-1]);
+          if (u_frontend.longest_stall[(xing == PairMarginFirst + 13) ? 0 : NUM_PORTS - 1] == 0) begin
+            tb_error($sformatf("ready never fell under pairs at width 1 near crossing %0d",
+                               xing - 13));
+          end
+        end
+
+        // Switch to cluster width 2
+        190: deposit_byte(0, AddrClusterWidth, 2);
+        206: pair_shapes(xing, XingCycles * xing + 2, 1);
+        210: pair_last_strips(xing, XingCycles * (xing + 1), 1);
+        214: pair_masks(xing, XingCycles * xing + 1);
+
+        // Resync with pairs in flight
+        PairResyncCommand: begin
+          send_command(xing, random_range(0, 8), CodeResync);
+          $display("tb: resync in crossing %0d acts in crossing %0d", xing, xing + CommandDelay);
+        end
+        PairResyncCommand + 1: pair_resync(PairResyncCommand + CommandDelay);
+        PairResyncCommand + 6: pair_shapes(xing, XingCycles * xing + 2, 1);
+        default: ;
+      endcase
+
+      // Add tracks away from the directed crossings
+      if (xing % 4 == 1 && !(xing inside {[PairMarginFirst - 4 : PairMarginFirst + 14],
+                                          [PairMarginSecond - 4 : PairMarginSecond + 14],
+                                          [PairResyncCommand - 2 : PairResyncCommand + 4]})) begin
+        send_track(xing, NUM_LAYERS / 4, 0, 1);
+      end
+    end
+  endtask
+
   // Read one counter
   function automatic int counter(int index);
     return int'(dut.counters[16*index+:16]);
@@ -2193,14 +2418,16 @@ module tb_top #(
       for (int index = 0; index < NUM_COUNTERS; index++) begin
         $fdisplay(log_fd, "N %0h %0h", index, counter(index));
       end
+      $fdisplay(log_fd, "N %0h %0h", CntPairsAtLastStrip, counter(CntPairsAtLastStrip));
     end
     $fclose(log_fd);
     $display("tb: %0d tracks, %0d clusters, %0d data frames, %0d idle, %0d segments", tracks_sent,
              clusters_sent, u_receiver.data_frames, u_receiver.idle_frames,
              u_receiver.segments_seen);
     for (int port = 0; port < NUM_PORTS; port++) begin
-      $display("tb: port %0d took %0d hits, longest stall %0d cycles", port,
-               u_frontend.transfers[port], u_frontend.longest_stall[port]);
+      $display("tb: port %0d took %0d transfers, %0d strips, %0d pairs, longest stall %0d cycles",
+               port, u_frontend.transfers[port], u_frontend.strips_sent[port],
+               u_frontend.pairs_sent[port], u_frontend.longest_stall[port]);
     end
     if (error_count == 0) begin
       $display("PASS");
@@ -2230,6 +2457,7 @@ module tb_top #(
       "resync": crossings = 600;
       "upsets", "accumulator_upsets", "dr5_upsets": crossings = 2500;
       "marker_upsets": crossings = 300;
+      "pairs": crossings = 190;
       default: crossings = 800;
     endcase
     void'($value$plusargs("crossings=%d", crossings));
@@ -2307,6 +2535,7 @@ module tb_top #(
       "calibration": fork test_calibration(); join
       "epoch_resync": fork test_epoch_resync(); join
       "marker_upsets": fork test_marker_upsets(); join
+      "pairs": fork test_pairs(); join
       "upsets", "accumulator_upsets", "dr5_upsets": begin
         fork
           test_random();

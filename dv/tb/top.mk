@@ -41,10 +41,11 @@ TOP_TESTS := \
   large:reset_ports:1 small:reset_ports:1 \
   large:epoch_double:1 small:epoch_double:1 \
   large:epoch_partial:1 small:epoch_partial:1 \
-  large:epoch_rewrite:1 small:epoch_rewrite:1
+  large:epoch_rewrite:1 small:epoch_rewrite:1 \
+  large:pairs:1 small:pairs:1
 
 # Full-size runs, as build:test:seed:crossings
-TOP_LOSS_TESTS := large:loss:1:100000 small:loss:1:100000
+TOP_LOSS_TESTS := large:loss:1:100000 small:loss:1:100000 large:loss:2:100000 small:loss:2:100000
 TOP_EFFICIENCY_TESTS := large:efficiency:1:20000 small:efficiency:1:20000
 
 .PHONY: test-top loss efficiency
@@ -115,12 +116,23 @@ loss: $(foreach run,$(TOP_LOSS_TESTS),top-$(call top_name,$(run))-full)
 efficiency: $(foreach run,$(TOP_EFFICIENCY_TESTS),top-$(call top_name,$(run))-full)
 	@echo "efficiency: passed"
 
-# Small-build loss runs below the target occupancy, as Poisson means in LOSS_MEANS
-LOSS_MEANS ?= 5 5.25
+# Small-build loss runs from the target occupancy upward, as Poisson means in LOSS_MEANS
+LOSS_MEANS ?= 6 6.5 7 7.5 8 8.5 9
 LOSS_OCCUPANCY_CROSSINGS ?= 100000
 
 $(foreach mean,$(LOSS_MEANS),$(eval $(call TOP_RUN_RULE,small,loss,1,small-loss-1-mean$(mean),+crossings=$(LOSS_OCCUPANCY_CROSSINGS) +loss_mean=$(mean))))
 
+# Step up through the means until a run loses a hit, and report the last mean without loss
 .PHONY: loss-occupancy
-loss-occupancy: $(foreach mean,$(LOSS_MEANS),top-small-loss-1-mean$(mean))
-	@echo "loss-occupancy: passed"
+loss-occupancy: $(BUILD)/top_small/Vtb_top
+	@highest=none; \
+	for mean in $(LOSS_MEANS); do \
+	  if $(MAKE) --no-print-directory top-small-loss-1-mean$$mean; then \
+	    highest=$$mean; \
+	  else \
+	    echo "loss-occupancy: seed 1 loses hits or fails at mean $$mean"; \
+	    break; \
+	  fi; \
+	done; \
+	echo "loss-occupancy: highest mean without loss, small build, seed 1: $$highest"; \
+	[ "$$highest" != none ]
