@@ -56,8 +56,11 @@ hexadecimal.
 Record                                                     Written when
 =========================================================  ===================================================
 ``R``                                                      reset ends; crossing numbering restarts
-``H <xing> <port> <layer> <strip> <bcid> <bcr>``           a hit is transferred in crossing xing (layer is
-                                                           the chamber layer)
+``H <xing> <port> <layer> <strip> <bcid> <bcr> <pair>``    a strip or a pair is transferred in crossing xing
+                                                           (layer is the chamber layer, strip the first
+                                                           strip, pair 1 for a pair and 0 for a single
+                                                           strip, decimal; a record without the pair field
+                                                           is a single strip)
 ``F <xing> <w0> ... <w8>``                                 the nine words sent in crossing xing
 ``T <xing> <intercept> <slope> <mask>``                    truth of a track of crossing xing (decimal floats, 1/8
                                                            strips and 1/8 strips per z unit; mask of layers
@@ -153,6 +156,31 @@ counters and ``I2C_TIMEOUTS``) are counted in the check log. The testbench
 compares every byte it reads with its own image as well, and checks the vote
 counters and ``I2C_TIMEOUTS`` itself.
 
+The model takes each ``H`` record as one transfer. It finds the lateness once
+for both hits of a pair, so a pair is accepted or dropped whole and a dropped
+pair counts two hits. A pair at the last strip of its layer counts in
+``PAIRS_AT_LAST_STRIP`` whatever its lateness and is then a single hit. The
+model masks each hit of an accepted pair on its own and takes the two hits in
+strip order through the cluster rule, with the mask and the cluster width of
+the bank of the crossing that the pair belongs to. ``PAIRS_AT_LAST_STRIP`` is
+checked exactly, also for a pair transferred in the crossing before a resync,
+because the interface specification counts the transfer.
+
+The ``pairs`` test starts with a cluster width of 3 in both banks and strips
+41 and 52 masked on every layer. It deposits a width of 1 and a mask of strip
+102 of layer 0 into the shadow in crossing 100, applies them from crossing
+112, deposits a width of 2 in crossing 190 and applies it from crossing 202. A
+resync acts in crossing 232. The front-end model sends a pair at the last
+strip of a layer for a cluster that runs one strip past the layer. In
+crossings 130 and 160 one port (port 0, then the last port) gets a pair in
+every cycle from cycle 65 to 96 of the crossing, while the other port holds
+its close marker of the crossing behind eight pairs sent in cycles 55 to 62.
+Four cycles before each close a pair on the second layer of the filled port
+leaves a cluster open into the close cycle. No crossing gets more than four
+pairs on a layer there, so no hit buffer overflows. The testbench requires
+that the filled port saw ready low at least once, and the checker requires
+every frame and counter to match the model.
+
 Hits transferred in the crossing before a resync may be flushed before they are
 counted, so the checker accepts ``LATE_HITS`` and ``OUT_OF_WINDOW_HITS`` in a
 range for them. It also fails two cases that the interface specification does
@@ -169,6 +197,31 @@ Case                                            Test
 Tracks, noise and jitter on fixed seeds         ``random``, both builds
 Back-to-back hits on one cell                   ``same_cell``
 A hit at lateness 6 and one at lateness 7       ``lateness``
+A pair whenever two strips of one cluster are   every top-level test, both builds
+adjacent, a single strip otherwise
+A pair extending the open cluster, pairs split  ``pairs``, both builds (width 0 in the model
+by a cluster width of 3, 2 and 1                self-test)
+A pair with its first or its second strip       ``pairs``, both builds
+masked
+A pair at the last strip of every layer, alone  ``pairs``, both builds
+and after an open cluster, its segment along
+the chamber edge and ``PAIRS_AT_LAST_STRIP``
+(DR-28)
+A pair at lateness 6, a pair and a pair at the  ``pairs``, both builds
+last strip at lateness 7
+A pair in the last cycle of a window extending  ``pairs``, both builds
+an open cluster, a pair in the close cycle
+Pairs of the last crossing of an epoch sent     ``pairs``, both builds
+after the switch and of the first crossing of
+the new epoch on the same strips, a strip
+masked only in the new bank
+Pairs around a resync: accepted and discarded,  ``pairs``, both builds
+late, out of window and at the last strip
+Back-to-back pairs at cluster width 1 on one    ``pairs``, both builds, twice on different
+port while its head marker waits for the other  ports
+port, a close in the same cycles; ready must
+fall and no cluster is lost or reordered
+(DR-27)
 Hits of crossings before the first live one     ``lateness``
 Saturation with duplicate clusters              ``saturation``
 Crossing-counter wrap at the orbit length       ``orbit_wrap``
@@ -177,7 +230,9 @@ after reset
 Burst at the end of the window (no frame lost)  ``burst``
 Flood of one port past the deadline, recovery   ``flood``
 Hits at both edges of an intercept bin          ``bin_edge``
-Loss at Poisson mean 6 over 100,000 crossings   ``loss``, both builds
+Loss at Poisson mean 6 over 100,000 crossings   ``loss``, both builds, seeds 1 and 2
+Highest Poisson mean without loss in steps of   ``loss-occupancy``, small build, seed 1
+0.5 from 6
 Efficiency at 5% noise                          ``efficiency``
 Fit accuracy against NumPy                      every test with segments
 Epoch switch, drain, copy, refusal, posting     configuration unit test
@@ -265,15 +320,17 @@ Measures
 Loss. The loss run draws a Poisson cluster count of mean 6 for every
 crossing, takes one cluster per layer from a track in half of the crossings
 with at least that many, and sends each cluster with an arrival jitter of 0 to
-6 crossings. Each port of the front-end model sends its released strips in
-deadline order. When a new cluster would make its port miss a deadline, even
+6 crossings. Each port of the front-end model sends its released clusters in
+deadline order, two adjacent strips of a cluster as one pair and a last odd
+strip alone. When a new cluster would make its port miss a deadline, even
 in that order, its release is moved earlier, down to the start of its
 crossing, so the jitter is bounded by the time the port's queue leaves it and
 the model keeps its own lateness contract. When no earlier release meets
 every deadline, the model also tries later releases inside the window. A
 cluster that no release can deliver in time is counted, and the model checks
-it against a bound that no sending order can beat: more strips due by its
-deadline than the port has cycles since their crossings began. Such a strip
+it against a bound that no sending order can beat: more transfers due by its
+deadline than the port has cycles since their crossings began. The run counts
+strips, not transfers, in every figure it reports. Such a strip
 is a bandwidth limit of the build, not a fault of the front-end model. Shadow
 writes of offsets, mask bytes
 and coefficient entries run over I2C at 1 MHz for the whole run, with the
@@ -291,9 +348,12 @@ The run fails on any of these:
 The run reports how many clusters the front-end model released earlier and
 by how many cycles in total.
 
-The Poisson mean comes from ``+loss_mean`` (6 unless given). ``make
-loss-occupancy`` runs the small build over 100,000 crossings at each mean in
-``LOSS_MEANS`` (5 and 5.25 unless given).
+The Poisson mean comes from ``+loss_mean`` (6 unless given). ``make loss``
+runs both builds with seeds 1 and 2. ``make loss-occupancy`` runs the small
+build with seed 1 over 100,000 crossings at each mean in ``LOSS_MEANS`` (6 to
+9 in steps of 0.5 unless given), in that order, stops at the first mean at
+which the run fails and reports the last mean at which it passed. Each mean
+draws its own traffic, so the figure holds for that seed only.
 
 Efficiency. A track that hits at least 6 of 8 layers (3 of 4 in the small
 build) counts as found when one segment of its crossing was fitted to at least
@@ -314,8 +374,9 @@ Upsets. The ``upsets`` test injects 2,000 single-bit upsets during random
 traffic, alternating between one copy of a voted register and one bit of an
 ECC-protected table word. The voted registers are visited in a shuffled
 order, so that each pass hits every register once, and a register takes
-copies a, b and c on its successive passes. The table upsets take the strip
-masks, offsets and coefficient sets of bank 0 and bank 1 in turn. The checker
+copies a, b and c on its successive passes. The table upsets take the
+even-strip and odd-strip mask tables, offsets and coefficient sets of bank 0
+and bank 1 in turn, and every table of each bank must take at least one. The checker
 bound to every ``msf_tmr_reg`` enters its register in the injector's list, and
 the test compares that list, with widths, against the voted-register tables
 of the design document, so a register missing from either side fails the run.

@@ -424,7 +424,7 @@ module msf_upset #(
   localparam int OffsetW = StripW + 4;
   localparam int BinW = $clog2(NUM_BINS);
   localparam int VoterGroupsW = 7 * ((NUM_SLOPES + 7) / 8);
-  localparam int MaskWords = 2 * NUM_LAYERS * NUM_STRIPS / 32;
+  localparam int MaskWords = 2 * NUM_LAYERS * NUM_STRIPS / 64;
   localparam int OffsetWords = 2 * NUM_LAYERS * NUM_SLOPES;
   localparam int CoefWords = 2 * (1 << NUM_LAYERS);
   localparam int MaskCodeW = 32 + 7;
@@ -458,10 +458,12 @@ module msf_upset #(
   localparam int NumCounters = 32;
 
   typedef enum int {
-    TableMask,
+    TableMaskEven,
+    TableMaskOdd,
     TableOffset,
     TableCoef
   } table_t;
+  localparam int NumTables = 4;
 
   // Voted register of the design document's tables
   typedef struct {
@@ -479,7 +481,7 @@ module msf_upset #(
   int votes_expected[NumCounters];
   int table_injected = 0;
   int table_skipped = 0;
-  int table_hits[3][2];
+  int table_hits[NumTables][2];
   int cells_injected = 0;
   int cells_owned = 0;
   int entries_injected = 0;
@@ -986,7 +988,8 @@ module msf_upset #(
   // Read a table word as stored
   function automatic logic [255:0] table_word(table_t which, int word);
     case (which)
-      TableMask: return 256'(tb_top.dut.u_config.u_tables.mask_mem[word]);
+      TableMaskEven: return 256'(tb_top.dut.u_config.u_tables.mask_even_mem[word]);
+      TableMaskOdd: return 256'(tb_top.dut.u_config.u_tables.mask_odd_mem[word]);
       TableOffset: return 256'(tb_top.dut.u_config.u_tables.offset_mem[word]);
       default: return 256'(tb_top.dut.u_config.u_coef.u_coef_ram.mem[word]);
     endcase
@@ -994,8 +997,9 @@ module msf_upset #(
 
   // Flip one bit of a word of one table and bank whose earlier upset has been scrubbed
   task automatic upset_table(int coef_ram, table_t which, int bank, output bit done);
-    int words = (which == TableMask) ? MaskWords : (which == TableOffset) ? OffsetWords : CoefWords;
-    int code_w = (which == TableMask) ? MaskCodeW : (which == TableOffset) ? OffsetCodeW : CoefCodeW;
+    bit mask_table = which inside {TableMaskEven, TableMaskOdd};
+    int words = mask_table ? MaskWords : (which == TableOffset) ? OffsetWords : CoefWords;
+    int code_w = mask_table ? MaskCodeW : (which == TableOffset) ? OffsetCodeW : CoefCodeW;
     int word = bank * (words / 2) + $urandom % (words / 2);
     int code_bit = $urandom % code_w;
     done = 0;
@@ -1006,10 +1010,15 @@ module msf_upset #(
     done = 1;
 
     case (which)
-      TableMask: begin
+      TableMaskEven: begin
         clean_word[int'(which)*TableKey+word] = table_word(which, word);
-        tb_top.dut.u_config.u_tables.mask_mem[word][code_bit] =
-            ~tb_top.dut.u_config.u_tables.mask_mem[word][code_bit];
+        tb_top.dut.u_config.u_tables.mask_even_mem[word][code_bit] =
+            ~tb_top.dut.u_config.u_tables.mask_even_mem[word][code_bit];
+      end
+      TableMaskOdd: begin
+        clean_word[int'(which)*TableKey+word] = table_word(which, word);
+        tb_top.dut.u_config.u_tables.mask_odd_mem[word][code_bit] =
+            ~tb_top.dut.u_config.u_tables.mask_odd_mem[word][code_bit];
       end
       TableOffset: begin
         clean_word[int'(which)*TableKey+word] = table_word(which, word);
@@ -1047,9 +1056,11 @@ module msf_upset #(
   // Check that the tables hold codewords, because flips in plain data would go uncorrected
   function automatic bit tables_protected(int coef_ram);
     bit ok = 1;
-    if ($bits(tb_top.dut.u_config.u_tables.mask_mem[0]) != MaskCodeW) begin
-      problem($sformatf("mask words are %0d bits, not SECDED codewords of %0d",
-                        $bits(tb_top.dut.u_config.u_tables.mask_mem[0]), MaskCodeW));
+    if ($bits(tb_top.dut.u_config.u_tables.mask_even_mem[0]) != MaskCodeW ||
+        $bits(tb_top.dut.u_config.u_tables.mask_odd_mem[0]) != MaskCodeW) begin
+      problem($sformatf("mask words are %0d and %0d bits, not SECDED codewords of %0d",
+                        $bits(tb_top.dut.u_config.u_tables.mask_even_mem[0]),
+                        $bits(tb_top.dut.u_config.u_tables.mask_odd_mem[0]), MaskCodeW));
       ok = 0;
     end
     if ($bits(tb_top.dut.u_config.u_tables.offset_mem[0]) != OffsetCodeW) begin
@@ -1510,7 +1521,8 @@ module msf_upset #(
           if (tables && upset % 2 == 1) begin
             retire_scrubbed();
             for (int attempt = 0; attempt < 20 && !table_done; attempt++) begin
-              upset_table(coef_ram, table_t'((table_count / 2) % 3), table_count % 2, table_done);
+              upset_table(coef_ram, table_t'((table_count / 2) % NumTables), table_count % 2,
+                          table_done);
             end
             table_count++;
           end
@@ -1538,7 +1550,7 @@ module msf_upset #(
 
   // Report how the upsets spread over the voted registers and tables
   task automatic check_spread();
-    string table_names[3] = '{"strip mask", "offset", "coefficient"};
+    string table_names[NumTables] = '{"even-strip mask", "odd-strip mask", "offset", "coefficient"};
     int missed = 0;
     int copies_short = 0;
     foreach (voted_hits[i]) begin
