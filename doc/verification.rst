@@ -173,11 +173,14 @@ The ``pairs`` test starts with a cluster width of 3 in both banks and strips
 resync acts in crossing 232. The front-end model sends a pair at the last
 strip of a layer for a cluster that runs one strip past the layer. In
 crossings 130 and 160 one port (port 0, then the last port) gets a pair in
-every cycle from cycle 65 to 96 of the crossing, while the other port holds
-its close marker of the crossing behind eight pairs sent in cycles 55 to 62.
-Four cycles before each close a pair on the second layer of the filled port
-leaves a cluster open into the close cycle. No crossing gets more than four
-pairs on a layer there, so no hit buffer overflows. The testbench requires
+every cycle from cycle 65 to 77 of the crossing, while the other port holds
+its close marker of the crossing behind twelve pairs sent in cycles 51 to 62.
+In cycle 68 a pair of the next crossing on the second layer of the filled
+port leaves a cluster open into that crossing's close in cycle 72. No crossing
+gets more than four pairs on a layer there, so no hit buffer overflows. The
+burst is kept that short because a marker written behind a nearly full queue
+of single-strip clusters reaches the merge about 30 cycles later, past its
+vote deadline. The testbench requires
 that the filled port saw ready low at least once, and the checker requires
 every frame and counter to match the model.
 

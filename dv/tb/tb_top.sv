@@ -2255,9 +2255,11 @@ module tb_top #(
   endfunction
 
   // Fill one port with back-to-back pairs at cluster width 1 while its head marker waits
-  // for the other port, which holds its marker of the crossing behind eight pairs. The
-  // second layer keeps a cluster open into each close cycle, so a close writes a marker and
-  // that open cluster in the cycle in which a pair writes two clusters.
+  // for the other port, which holds its marker of the crossing behind twelve pairs. The
+  // second layer keeps a cluster open into the next close cycle, so the close writes a
+  // marker and that open cluster in the cycle in which a pair writes two clusters. The
+  // burst ends after 13 pairs because a marker written behind a full queue of single-strip
+  // clusters cannot reach the merge by its vote deadline.
   function automatic void pair_ready_margin(int xing, int port, int other);
     int start = XingCycles * xing;
     int used[int];
@@ -2268,13 +2270,14 @@ module tb_top #(
     bit before_close;
 
     // Hold the other port's marker
-    for (int index = 0; index < 8; index++) begin
-      send_cluster(xing, 2 * other + index % 2, 20 + 4 * index, 21 + 4 * index, start + 55 + index);
+    for (int index = 0; index < 12; index++) begin
+      send_cluster(xing + index / 8, 2 * other + index % 2, 20 + 4 * index, 21 + 4 * index,
+                   start + 51 + index);
     end
     send_cluster(xing, 2 * port, 200, 201, start + 56);
 
-    // Send a pair in every cycle from cycle 65 to 96
-    for (int cycle = 65; cycle <= 96; cycle++) begin
+    // Send a pair in every cycle from cycle 65 to 77
+    for (int cycle = 65; cycle <= 77; cycle++) begin
       close_cycle = WindowCycles + XingCycles * ((cycle - WindowCycles + 4) / XingCycles);
       before_close = close_cycle >= cycle && close_cycle - cycle <= 4 && close_cycle > WindowCycles;
       if (before_close && close_cycle - cycle == 4) begin

@@ -108,10 +108,10 @@ Figures come from the make targets named in each row, on the builds named.
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
 | Latency | segment of crossing n in the frame of n + 14 | every frame of every top-level test, checked by the receiver model and the reference model | `make test`, `make loss` |
-| Loss, large build | no hit lost at Poisson mean 6 over 100,000 crossings, with I2C shadow writes | 1,200,725 strips sent, none late by port bandwidth or sent late, 0 late and 0 out-of-window hits, 0 queue drops, forced closes, hit-buffer overflows and parity drops, no port held back, no vote cycle lost to the sweep | `make loss` |
-| Loss, small build | as above | 1,197,800 strips sent, 8 (6 clusters) that its two ports cannot carry within the window, all 8 dropped as late hits as the reference model predicts, no other drop, no port held back, no vote cycle lost (fails, see known issues) | `make loss` |
-| Loss, small build, lower occupancy | none (measures the bandwidth limit) | Poisson mean 5: 1,000,094 strips, no hit lost. Mean 5.25: 1,049,281 strips, no hit lost | `make loss-occupancy` |
-| Loss, small build, mean 5.5 | none (measures the bandwidth limit) | 1,099,746 strips, 13 (7 clusters) late by port bandwidth and dropped as late hits | `make loss-occupancy LOSS_MEANS=5.5` |
+| Loss, large build, one strip per transfer (before pairs, seed 1) | no hit lost at Poisson mean 6 over 100,000 crossings, with I2C shadow writes | 1,200,725 strips sent, none late by port bandwidth or sent late, 0 late and 0 out-of-window hits, 0 queue drops, forced closes, hit-buffer overflows and parity drops, no port held back, no vote cycle lost to the sweep | `make loss` |
+| Loss, small build, one strip per transfer (before pairs, seed 1) | as above | 1,197,800 strips sent, 8 (6 clusters) that its two ports cannot carry within the window, all 8 dropped as late hits as the reference model predicts, no other drop, no port held back, no vote cycle lost (fails, see known issues) | `make loss` |
+| Loss, small build, lower occupancy, one strip per transfer (before pairs) | none (measures the bandwidth limit) | Poisson mean 5: 1,000,094 strips, no hit lost. Mean 5.25: 1,049,281 strips, no hit lost | `make loss-occupancy LOSS_MEANS="5 5.25"` |
+| Loss, small build, mean 5.5, one strip per transfer (before pairs) | none (measures the bandwidth limit) | 1,099,746 strips, 13 (7 clusters) late by port bandwidth and dropped as late hits | `make loss-occupancy LOSS_MEANS=5.5` |
 | Efficiency, large build | at least 98% | 100.00% (10,000 of 10,000 tracks) | `make efficiency` |
 | Efficiency, small build | at least 98% | 99.36% (9,936 of 10,000 tracks) | `make efficiency` |
 | Fit accuracy | within 1 LSB of NumPy | worst 0.525 LSB slope, 0.500 LSB intercept over 88,072 segments of both builds | `make efficiency`, `make loss` |
@@ -130,9 +130,22 @@ or a weakness found so far. Tests that fail are listed in
 `TOP_KNOWN_FAILING` in `dv/tb/top.mk` and run by `make test-known`, which
 reports them without failing. Nothing here fails CI.
 
-- Bandwidth limit of the small build: its two ports carry four layers and
-  cannot carry every strip within its window at Poisson mean 6, so `make
-  loss` fails for the small build. Over 100,000 crossings the front-end
+- `make loss` (both builds, seeds 1 and 2) and `make loss-occupancy` (small
+  build, seed 1, means 6 to 9 in steps of 0.5) have not been run to the end
+  with strip pairs on the ports, so the loss rows of Results still give the
+  runs with one strip per transfer, and the limit below is not yet known to
+  be gone.
+- The `pairs` test (`TOP_KNOWN_FAILING`) fails on the intake RTL before the
+  even-strip and odd-strip mask tables are merged: the second strip of a pair
+  is never masked. A pair at strip 40 with strip 41 masked (small build,
+  cluster width 3) gave the cluster [40, 41], centroid 324, where the model
+  expects the single strip 40, centroid 320. The same run saw the counts of
+  `PAIRS_AT_LAST_STRIP` (21), `LATE_HITS` and `OUT_OF_WINDOW_HITS` match the
+  model. The test has not yet been run with the mask tables or in the large
+  build.
+- Bandwidth limit of the small build with one strip per transfer: its two
+  ports carry four layers and cannot carry every strip within its window at
+  Poisson mean 6, so `make loss` failed for the small build. Over 100,000 crossings the front-end
   model, sending in deadline order and free to move a cluster's release
   anywhere inside its window, could not deliver 8 of 1,197,800 strips (6
   clusters) in time. Each of those clusters fails a bound that no sending
