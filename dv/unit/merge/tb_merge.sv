@@ -137,6 +137,7 @@ module tb_merge #(
   bit drop_marker[int][int];
   int close_cycle[int];
   bit forced[int];
+  bit issued_at[int];
   int queue_drops[int];
   bit must_force[int];
   bit may_force[int];
@@ -364,6 +365,7 @@ module tb_merge #(
         popped_clusters.delete(found);
         e.status = ISSUED;
         issued_total++;
+        issued_at[cycle] = 1'b1;
         if (e.xing <= last_close) fail($sformatf("cluster of closed crossing %0d", e.xing));
         if (e.xing - closed_before > CLUSTER_SPAN) begin
           fail($sformatf("cluster of %0d with closed-through %0d", e.xing, closed_before));
@@ -495,6 +497,7 @@ module tb_merge #(
     must_normal.delete();
     close_cycle.delete();
     forced.delete();
+    issued_at.delete();
     queue_drops.delete();
     must_force.delete();
     may_force.delete();
@@ -643,9 +646,20 @@ module tb_merge #(
         if (clusters[i].status == QUEUE_DROPPED) begin
           k_dropped++;
           if (clusters[i].port != 0) begin
-            fail($sformatf("flood: cluster of %0d dropped on port %0d", k, clusters[i].port));
+            $display("flood: cluster of %0d on port %0d still queued at the forced close, dropped",
+                     k, clusters[i].port);
           end
         end
+      end
+    end
+
+    // Port 0 holds a cluster of k at its head from the window close to the
+    // deadline, so a cluster must leave in every cycle between. Any port may
+    // then lose clusters of k that wait behind later crossings.
+    for (int t = XING_CYCLES * k + WINDOW_CLOSE + 1; t < XING_CYCLES * k + DEADLINE; t++) begin
+      if (!issued_at.exists(t)) begin
+        fail($sformatf("flood: no cluster issued in cycle %0d of crossing %0d", t - XING_CYCLES * k,
+                       k));
       end
     end
     if (close_cycle.exists(k) && close_cycle[k] != XING_CYCLES * k + DEADLINE) begin
