@@ -21,6 +21,7 @@ dv/checkers/msf_framer_checker.sv
 dv/checkers/msf_top_checker.sv
 dv/checkers/msf_tmr_checker.sv
 dv/checkers/msf_epoch_checker.sv
+dv/checkers/msf_cover_checker.sv
 dv/tb/msf_frontend.sv
 dv/tb/msf_receiver.sv
 dv/tb/msf_fcmd_source.sv

@@ -12,3 +12,4 @@ dv/checkers/msf_config_tables_checker.sv
 dv/checkers/msf_config_coef_checker.sv
 dv/checkers/msf_config_checker.sv
 dv/unit/config/tb_config.sv
+dv/checkers/msf_cover_checker.sv

@@ -8,3 +8,4 @@ dv/checkers/msf_timer_checker.sv
 dv/checkers/msf_fcmd_checker.sv
 dv/checkers/msf_watchdog_checker.sv
 dv/unit/fcmd/tb_fcmd.sv
+dv/checkers/msf_cover_checker.sv

@@ -11,3 +11,4 @@ dv/checkers/msf_voter_checker.sv
 dv/checkers/msf_voter_cell_checker.sv
 dv/checkers/msf_voter_lane_checker.sv
 dv/unit/voter/tb_voter.sv
+dv/checkers/msf_cover_checker.sv
