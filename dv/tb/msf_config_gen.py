@@ -68,7 +68,7 @@ SHORT_ORBIT = 16
 
 # Global registers of the command tests, per build where they differ
 COMMAND_GLOBALS = {
-    "fcmd": {CAL_DELAY: 3},
+    "fcmd": {CAL_DELAY: 3, ORBIT_LENGTH: 4095, BCR_VALUE: 4092},
     "bcr_move": {BCR_VALUE: 100},
     "orbit": {ORBIT_LENGTH: 40, BCR_VALUE: {"large": 39, "small": 45}},
     "resync": {CAL_DELAY: 6},
