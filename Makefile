@@ -23,12 +23,16 @@ SIM_OPT ?= -O1
 VERILATOR_TB := --binary --timing --assert -Wno-fatal -Irtl --x-assign unique --x-initial unique \
                 -O2 -CFLAGS $(SIM_OPT) --build-jobs $(JOBS)
 
-# Coverage builds, made by make coverage under their own build folder. Each run
-# writes its own data file, named by the shell variables of the run recipes.
+# With COVERAGE=1 the testbenches are built with line, branch and user
+# coverage under their own folder, and every run writes its own data file,
+# named by the shell variables of the run recipes.
 COVERAGE ?= 0
 ifeq ($(COVERAGE),1)
+TB_BUILD := $(BUILD)/coverage
 VERILATOR_TB += --coverage-line --coverage-user
 SIM_COVERAGE = +verilator+coverage+file+$$dir/coverage$$seed.dat
+else
+TB_BUILD := $(BUILD)
 endif
 
 .PHONY: all lint lint-verilator lint-slang lint-header elab test test-unit test-model coverage mutants mutants-check mutants-prove clean
@@ -71,22 +75,23 @@ test-unit: $(foreach unit,$(UNIT_NAMES),unit-$(unit)-large unit-$(unit)-small)
 
 # Build and run one unit testbench in one build
 define UNIT_RULES
-$(BUILD)/unit/$(1)/$(2)/Vtb: $(wildcard dv/unit/$(1)/*) $(wildcard rtl/*.v) rtl/msf_defs.vh $(wildcard dv/checkers/*.sv)
+$(TB_BUILD)/unit/$(1)/$(2)/Vtb: $(wildcard dv/unit/$(1)/*) $(wildcard rtl/*.v) rtl/msf_defs.vh $(wildcard dv/checkers/*.sv)
 	@mkdir -p $$(dir $$@)
 	@echo "unit: build $(1) $(2)"
 	$(VERILATOR) $(VERILATOR_TB) $(3) -f dv/unit/$(1)/files.f --top-module tb_$(1) \
 	  -Mdir $$(dir $$@) -o Vtb >$$(dir $$@)build.log 2>&1 || { tail -40 $$(dir $$@)build.log; exit 1; }
 
 .PHONY: unit-$(1)-$(2)
-unit-$(1)-$(2): $(BUILD)/unit/$(1)/$(2)/Vtb
+unit-$(1)-$(2): $(TB_BUILD)/unit/$(1)/$(2)/Vtb
 	@for seed in $(UNIT_SEEDS); do \
-	  dir=$(BUILD)/unit/$(1)/$(2); \
+	  dir=$(TB_BUILD)/unit/$(1)/$(2); \
 	  args="+seed=$$$$seed +verilator+seed+$$$$seed +verilator+rand+reset+2"; \
 	  if [ -f dv/unit/$(1)/gen.py ]; then \
 	    $(PYTHON) dv/unit/$(1)/gen.py $$$$dir/vectors_$$$$seed --seed $$$$seed --build $(2) || exit 1; \
 	    args="$$$$args +vectors=$$$$(ls $$$$dir/vectors_$$$$seed/*.txt)"; \
 	  fi; \
 	  echo "unit: run $(1) $(2) seed $$$$seed"; \
+	  rm -f $$$$dir/coverage$$$$seed.dat; \
 	  status=0; $$$$dir/Vtb $$$$args $$(SIM_COVERAGE) > $$$$dir/run_$$$$seed.log 2>&1 || status=$$$$?; \
 	  grep -E '^(PASS|FAIL)' $$$$dir/run_$$$$seed.log | tail -3; \
 	  if [ $$$$status -ne 0 ] || ! grep -q '^PASS' $$$$dir/run_$$$$seed.log || grep -q '^FAIL' $$$$dir/run_$$$$seed.log; then \
@@ -120,18 +125,15 @@ include dv/formal/formal.mk
 test: test-model test-unit test-top
 	@echo "test: all passed"
 
-# Line, branch and cover-point coverage of the RTL over the runs of make test
-COVERAGE_RUNS := $(words $(foreach unit,$(UNIT_NAMES),$(foreach build,large small,$(UNIT_SEEDS))) $(TOP_CI_TESTS))
+# Line, branch and cover-point coverage of the RTL over the runs of
+# make test COVERAGE=1, which must have run first
+COVERAGE_DATA := $(foreach unit,$(UNIT_NAMES),$(foreach build,large small,$(foreach seed,$(UNIT_SEEDS),\
+                   $(BUILD)/coverage/unit/$(unit)/$(build)/coverage$(seed).dat))) \
+                 $(foreach run,$(TOP_CI_TESTS),$(BUILD)/coverage/top_$(word 1,$(call top_words,$(run)))/$(call top_name,$(run))/coverage.dat)
 
 coverage:
-	@echo "coverage: build and run under $(BUILD)/coverage"
-	@mkdir -p $(BUILD)/coverage
-	find $(BUILD)/coverage -name 'coverage*.dat' -delete
-	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory BUILD=$(BUILD)/coverage COVERAGE=1 JOBS=$(JOBS) test-unit test-top; \
-	echo "coverage: builds and runs took $$(( $$(date +%s) - start )) s"
 	$(PYTHON) scripts/coverage.py --dir $(BUILD)/coverage --exclusions dv/coverage/exclusions.tsv \
-	  --runs $(COVERAGE_RUNS) --limit 90
+	  --plan doc/verification.rst --limit 90 $(COVERAGE_DATA)
 
 # Planted faults, applied to copies of the RTL, for units whose tests pass
 MUTANT_UNITS := voter collector fitter intake merge hitbuf timer framer counters config fcmd i2c watchdog

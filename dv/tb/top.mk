@@ -51,7 +51,7 @@ TOP_EFFICIENCY_TESTS := large:efficiency:1:20000 small:efficiency:1:20000
 
 # Build the testbench once per build
 define TOP_BUILD_RULE
-$(BUILD)/top_$(1)/Vtb_top: $(TOP_SOURCES)
+$(TB_BUILD)/top_$(1)/Vtb_top: $(TOP_SOURCES)
 	@mkdir -p $$(dir $$@)
 	@echo "top: build $(1)"
 	@$(VERILATOR) $(VERILATOR_TB) $(TOP_PARAMS_$(1)) -f rtl/msf_$(1).f -f dv/tb/tb_files.f \
@@ -64,12 +64,13 @@ $(foreach build,$(TOP_BUILDS),$(eval $(call TOP_BUILD_RULE,$(build))))
 # Generate, simulate and check one run: build, test, seed, run name, extra plusargs
 define TOP_RUN_RULE
 .PHONY: top-$(4)
-top-$(4): $(BUILD)/top_$(1)/Vtb_top
-	@dir=$(BUILD)/top_$(1)/$(4); mkdir -p $$$$dir; \
+top-$(4): $(TB_BUILD)/top_$(1)/Vtb_top
+	@dir=$(TB_BUILD)/top_$(1)/$(4); mkdir -p $$$$dir; \
 	echo "top: run $(1) $(2) seed $(3) $(5)"; \
 	$(PYTHON) dv/tb/msf_config_gen.py --build $(1) --test $(2) --seed $(3) --out $$$$dir/config.txt \
 	  >$$$$dir/config.log 2>&1 || { cat $$$$dir/config.log; echo "FAIL: top $(4) configuration"; exit 1; }; \
-	status=0; $(BUILD)/top_$(1)/Vtb_top +config=$$$$dir/config.txt +log=$$$$dir/run.log +test=$(2) \
+	rm -f $$$$dir/coverage.dat; \
+	status=0; $(TB_BUILD)/top_$(1)/Vtb_top +config=$$$$dir/config.txt +log=$$$$dir/run.log +test=$(2) \
 	  +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3) $(TOP_PLUSARGS_$(2)) $(5) $$(SIM_COVERAGE) >$$$$dir/sim.log 2>&1 || status=$$$$?; \
 	if [ $$$$status -ne 0 ] || ! grep -q '^PASS' $$$$dir/sim.log || grep -q '^FAIL' $$$$dir/sim.log; then \
 	  grep -E '^(ERROR|FAIL)|%Error' $$$$dir/sim.log | head -20; echo "FAIL: top $(4) simulation"; exit 1; \
