@@ -3,8 +3,8 @@
 
 import argparse
 import collections
-import glob
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -70,6 +70,35 @@ def find_exclusion(exclusions, name, line):
     return None
 
 
+def read_plan(path):
+    """Cover points named in the test plan, each with the builds that must hit it."""
+    pattern = re.compile(r"^``(c_\w+)``\s+(both|large|small)\s")
+    plan = collections.OrderedDict()
+    with open(path) as document:
+        for text in document:
+            match = pattern.match(text)
+            if match:
+                name, builds = match.groups()
+                plan[name] = ("large", "small") if builds == "both" else (builds,)
+    if not plan:
+        fail(f"{path}: no cover points in the test plan")
+    return plan
+
+
+def build_of(path):
+    match = re.search(r"/unit/[^/]+/(large|small)/|/top_(large|small)/", path)
+    if not match:
+        fail(f"{path}: build not found in the path")
+    return match.group(1) or match.group(2)
+
+
+def testbench_of(path):
+    folder = os.path.dirname(path)
+    if "/top_" in path:
+        return os.path.join(os.path.dirname(folder), "Vtb_top")
+    return os.path.join(folder, "Vtb")
+
+
 def line_range(point):
     numbers = []
     for span in point.get("S", point["l"]).split(","):
@@ -82,59 +111,25 @@ def percent(hit, total):
     return f"{100.0 * hit / total:6.2f}%" if total else "     -"
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--dir", required=True, help="coverage build folder")
-    parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--limit", type=float, default=90.0)
-    parser.add_argument("--runs", type=int, help="number of data files expected")
-    args = parser.parse_args()
-
-    # Collect the data files of the runs
-    files = sorted(
-        path
-        for path in glob.glob(os.path.join(args.dir, "**", "coverage*.dat"), recursive=True)
-        if not path.endswith("__verFiles.dat")
-    )
-    print(f"coverage: {len(files)} data files under {args.dir}")
-    if not files:
-        fail("no coverage data")
-    if args.runs is not None and len(files) != args.runs:
-        fail(f"{len(files)} data files, expected one per run ({args.runs})")
-
-    # Merge and annotate with verilator_coverage
-    merged = os.path.join(args.dir, "merged.dat")
-    annotated = os.path.join(args.dir, "annotated")
-    print("coverage: merge")
-    subprocess.run(["verilator_coverage", "--write", merged] + files, check=True)
-    print(f"coverage: annotate into {annotated}")
-    shutil.rmtree(annotated, ignore_errors=True)
-    subprocess.run(
-        ["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", merged],
-        check=True,
-        stdout=subprocess.DEVNULL,
-    )
-
-    # Sum every point over instances and builds
-    exclusions = read_exclusions(args.exclusions)
-    used = set()
-    sums = collections.OrderedDict()
-    for point in read_points(merged):
+def add_points(sums, path):
+    for point in read_points(path):
         key = (point["f"], int(point["l"]), point.get("n", ""), point["t"], point.get("o", ""))
         if key not in sums:
             sums[key] = dict(point)
         else:
             sums[key]["count"] += point["count"]
 
-    # Score lines and branches of the RTL
+
+def score(sums, exclusions, used):
+    """Line and branch counts per RTL file, missed points and cover point hits."""
     line_counts = collections.defaultdict(lambda: collections.defaultdict(list))
     branches = collections.defaultdict(lambda: [0, 0])
     excluded = collections.Counter()
     missed = []
-    cover_points = []
+    cover = collections.Counter()
     for (name, line, _, kind, comment), point in sums.items():
         if kind == "user":
-            cover_points.append(point)
+            cover[comment] += point["count"]
             continue
         if not name.startswith(RTL_PREFIX):
             continue
@@ -154,68 +149,129 @@ def main():
                 missed.append(f"{name}:{line}: branch {comment}")
         else:
             fail(f"{name}:{line}: point of unknown type {kind}")
-    for name, first, last, _ in exclusions:
-        if (name, first, last, _) not in used:
-            fail(f"exclusion {name}:{first}-{last} matches no point")
-
-    names = sorted(set(line_counts) | set(branches) | set(excluded))
-    report = [
-        "Coverage of the RTL under rtl/ over the runs of make test. Testbench,",
-        "checkers and models are not counted.",
-        "",
-        f"{'File':28} {'Lines':>13} {'':7} {'Branches':>13} {'':7} {'Excluded':>8}",
-    ]
-    total = [0, 0, 0, 0]
-    for name in names:
+    files = {}
+    for name in sorted(set(line_counts) | set(branches) | set(excluded)):
         lines = line_counts[name]
         lines_hit = sum(1 for counts in lines.values() if min(counts) > 0)
         for number, counts in sorted(lines.items()):
             if min(counts) == 0:
                 missed.append(f"{name}:{number}: line")
-        branches_hit, branches_total = branches[name]
-        total = [a + b for a, b in zip(total, [lines_hit, len(lines), branches_hit, branches_total])]
-        report.append(
-            f"{name:28} {lines_hit:6}/{len(lines):<6} {percent(lines_hit, len(lines))} "
-            f"{branches_hit:6}/{branches_total:<6} {percent(branches_hit, branches_total)} {excluded[name]:8}"
-        )
-    report.append(
-        f"{'Total':28} {total[0]:6}/{total[1]:<6} {percent(total[0], total[1])} "
-        f"{total[2]:6}/{total[3]:<6} {percent(total[2], total[3])} {sum(excluded.values()):8}"
+        files[name] = (lines_hit, len(lines), branches[name][0], branches[name][1], excluded[name])
+    return files, sorted(missed), cover
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dir", required=True, help="coverage build folder")
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--plan", required=True, help="document whose test plan names the cover points")
+    parser.add_argument("--limit", type=float, default=90.0)
+    parser.add_argument("data", nargs="+", help="data file of every run")
+    args = parser.parse_args()
+
+    # Check that every run left fresh data
+    print(f"coverage: {len(args.data)} runs expected")
+    problems = []
+    for path in args.data:
+        testbench = testbench_of(path)
+        if not os.path.exists(path):
+            problems.append(f"{path}: missing, run make test COVERAGE=1")
+        elif not os.path.exists(testbench):
+            problems.append(f"{path}: no testbench {testbench}")
+        elif os.path.getmtime(path) < os.path.getmtime(testbench):
+            problems.append(f"{path}: older than {testbench}")
+    for problem in problems:
+        print(f"coverage: {problem}")
+    if problems:
+        fail(f"{len(problems)} of {len(args.data)} runs without fresh data")
+
+    # Sum every point over instances and runs, per build and in total
+    builds = collections.OrderedDict((("large", {}), ("small", {}), ("total", {})))
+    for path in args.data:
+        add_points(builds[build_of(path)], path)
+        add_points(builds["total"], path)
+    exclusions = read_exclusions(args.exclusions)
+    plan = read_plan(args.plan)
+    used = set()
+    results = {name: score(sums, exclusions, used) for name, sums in builds.items()}
+    for name, first, last, reason in exclusions:
+        if (name, first, last, reason) not in used:
+            fail(f"exclusion {name}:{first}-{last} matches no point")
+
+    # Annotate the sources from the merged data
+    merged = os.path.join(args.dir, "merged.dat")
+    annotated = os.path.join(args.dir, "annotated")
+    print("coverage: merge and annotate")
+    subprocess.run(["verilator_coverage", "--write", merged] + args.data, check=True)
+    shutil.rmtree(annotated, ignore_errors=True)
+    subprocess.run(
+        ["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", merged],
+        check=True,
+        stdout=subprocess.DEVNULL,
     )
 
-    # Report the cover statements of the testbench and checkers
-    report += ["", "Cover points (hits summed over instances):"]
-    groups = collections.OrderedDict()
-    for point in cover_points:
-        key = (point["f"], int(point["l"]), point.get("o", ""))
-        groups.setdefault(key, []).append(point["count"])
-    unhit = 0
-    for (name, line, comment), counts in sorted(groups.items()):
+    # Tabulate lines and branches of every RTL file in both builds
+    report = [
+        "Coverage of the RTL under rtl/ over the runs of make test COVERAGE=1. Testbench,",
+        "checkers and models are not counted.",
+        "",
+        f"{'File':28} {'Lines':>13} {'':7} {'Branches':>13} {'':7} {'Excluded':>8}",
+    ]
+    files = results["total"][0]
+    for name, (lines_hit, lines, branches_hit, branches, excluded) in files.items():
         report.append(
-            f"  {name}:{line} {comment}: {sum(counts)} hits, {sum(1 for c in counts if c)} of {len(counts)} instances"
+            f"{name:28} {lines_hit:6}/{lines:<6} {percent(lines_hit, lines)} "
+            f"{branches_hit:6}/{branches:<6} {percent(branches_hit, branches)} {excluded:8}"
         )
-        if not sum(counts):
-            unhit += 1
-    if not groups:
-        report.append("  none")
+    failures = []
+    report.append("")
+    for build, (build_files, _, _) in results.items():
+        total = [sum(values[index] for values in build_files.values()) for index in range(5)]
+        line_percent = 100.0 * total[0] / max(total[1], 1)
+        branch_percent = 100.0 * total[2] / max(total[3], 1)
+        report.append(
+            f"{'Total ' + build:28} {total[0]:6}/{total[1]:<6} {percent(total[0], total[1])} "
+            f"{total[2]:6}/{total[3]:<6} {percent(total[2], total[3])} {total[4]:8}"
+        )
+        if not total[1] or not total[3]:
+            failures.append(f"no RTL lines or branches in the {build} data")
+        elif line_percent < args.limit or branch_percent < args.limit:
+            failures.append(
+                f"{build}: lines {line_percent:.2f}%, branches {branch_percent:.2f}%, below {args.limit:.0f}%"
+            )
+
+    # Cover points of the test plan in each build, then the other cover statements
+    report += ["", f"{'Cover point':36} {'Large':>10} {'Small':>10}"]
+    for name, needed in plan.items():
+        hits = [results[build][2].get(name) for build in ("large", "small")]
+        cells = []
+        for build, count in zip(("large", "small"), hits):
+            if build not in needed:
+                cells.append(f"({count or 0})")
+                continue
+            cells.append("absent" if count is None else str(count))
+            if not count:
+                failures.append(f"cover point {name} not hit in the {build} build")
+        report.append(f"{name:36} {cells[0]:>10} {cells[1]:>10}")
+    others = sorted(set(results["total"][2]) - set(plan))
+    for name in others:
+        hits = [results[build][2].get(name, 0) for build in ("large", "small")]
+        report.append(f"{name + ' (not in the plan)':36} {hits[0]:>10} {hits[1]:>10}")
 
     with open(os.path.join(args.dir, "report.txt"), "w") as out:
         out.write("\n".join(report) + "\n")
     with open(os.path.join(args.dir, "missed.txt"), "w") as out:
-        out.write("\n".join(sorted(missed)) + "\n")
+        for build in ("large", "small"):
+            out.write("".join(f"{build} {point}\n" for point in results[build][1]))
     print("\n".join(report))
     print(f"coverage: missed points in {os.path.join(args.dir, 'missed.txt')}")
 
-    # Judge the totals
-    line_percent = 100.0 * total[0] / max(total[1], 1)
-    branch_percent = 100.0 * total[2] / max(total[3], 1)
-    if not total[1] or not total[3]:
-        fail("no RTL lines or branches in the data")
-    if line_percent < args.limit or branch_percent < args.limit:
-        fail(f"lines {line_percent:.2f}%, branches {branch_percent:.2f}%, below {args.limit:.0f}%")
-    if unhit:
-        fail(f"{unhit} cover points never hit")
-    print(f"PASS: coverage lines {line_percent:.2f}%, branches {branch_percent:.2f}%")
+    # Judge the totals and the cover points
+    for failure in failures:
+        print(f"coverage: {failure}")
+    if failures:
+        fail(f"{len(failures)} limits or cover points unmet")
+    print("PASS: coverage")
 
 
 if __name__ == "__main__":
