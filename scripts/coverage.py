@@ -99,6 +99,19 @@ def testbench_of(path):
     return os.path.join(folder, "Vtb")
 
 
+def newest_source(path):
+    """Newest file that the testbench of a data file is built from."""
+    match = re.search(r"/unit/([^/]+)/", path)
+    folders = ["rtl", "dv/checkers", f"dv/unit/{match.group(1)}"] if match else ["rtl", "dv/checkers", "dv/tb"]
+    newest = (0.0, "")
+    for folder in folders:
+        for root, _, names in os.walk(folder):
+            for name in names:
+                if not name.endswith((".pyc", "~")):
+                    newest = max(newest, (os.path.getmtime(os.path.join(root, name)), os.path.join(root, name)))
+    return newest
+
+
 def line_range(point):
     numbers = []
     for span in point.get("S", point["l"]).split(","):
@@ -169,7 +182,8 @@ def main():
     parser.add_argument("data", nargs="+", help="data file of every run")
     args = parser.parse_args()
 
-    # Check that every run left fresh data
+    # Check that every run left data newer than its testbench, and every
+    # testbench newer than its sources
     print(f"coverage: {len(args.data)} runs expected")
     problems = []
     for path in args.data:
@@ -180,16 +194,20 @@ def main():
             problems.append(f"{path}: no testbench {testbench}")
         elif os.path.getmtime(path) < os.path.getmtime(testbench):
             problems.append(f"{path}: older than {testbench}")
+        else:
+            source_time, source = newest_source(path)
+            if os.path.getmtime(testbench) < source_time:
+                problems.append(f"{testbench}: older than {source}")
     for problem in problems:
         print(f"coverage: {problem}")
     if problems:
         fail(f"{len(problems)} of {len(args.data)} runs without fresh data")
 
     # Sum every point over instances and runs, per build and in total
-    builds = collections.OrderedDict((("large", {}), ("small", {}), ("total", {})))
+    builds = collections.OrderedDict((("large", {}), ("small", {}), ("both builds", {})))
     for path in args.data:
         add_points(builds[build_of(path)], path)
-        add_points(builds["total"], path)
+        add_points(builds["both builds"], path)
     exclusions = read_exclusions(args.exclusions)
     plan = read_plan(args.plan)
     used = set()
@@ -215,12 +233,12 @@ def main():
         "Coverage of the RTL under rtl/ over the runs of make test COVERAGE=1. Testbench,",
         "checkers and models are not counted.",
         "",
-        f"{'File':28} {'Lines':>13} {'':7} {'Branches':>13} {'':7} {'Excluded':>8}",
+        f"{'File':32} {'Lines':>13} {'':7} {'Branches':>13} {'':7} {'Excluded':>8}",
     ]
-    files = results["total"][0]
+    files = results["both builds"][0]
     for name, (lines_hit, lines, branches_hit, branches, excluded) in files.items():
         report.append(
-            f"{name:28} {lines_hit:6}/{lines:<6} {percent(lines_hit, lines)} "
+            f"{name:32} {lines_hit:6}/{lines:<6} {percent(lines_hit, lines)} "
             f"{branches_hit:6}/{branches:<6} {percent(branches_hit, branches)} {excluded:8}"
         )
     failures = []
@@ -230,7 +248,7 @@ def main():
         line_percent = 100.0 * total[0] / max(total[1], 1)
         branch_percent = 100.0 * total[2] / max(total[3], 1)
         report.append(
-            f"{'Total ' + build:28} {total[0]:6}/{total[1]:<6} {percent(total[0], total[1])} "
+            f"{'Total, ' + build:32} {total[0]:6}/{total[1]:<6} {percent(total[0], total[1])} "
             f"{total[2]:6}/{total[3]:<6} {percent(total[2], total[3])} {total[4]:8}"
         )
         if not total[1] or not total[3]:
@@ -253,7 +271,7 @@ def main():
             if not count:
                 failures.append(f"cover point {name} not hit in the {build} build")
         report.append(f"{name:36} {cells[0]:>10} {cells[1]:>10}")
-    others = sorted(set(results["total"][2]) - set(plan))
+    others = sorted(set(results["both builds"][2]) - set(plan))
     for name in others:
         hits = [results[build][2].get(name, 0) for build in ("large", "small")]
         report.append(f"{name + ' (not in the plan)':36} {hits[0]:>10} {hits[1]:>10}")
