@@ -16,3 +16,4 @@ dv/checkers/msf_config_coef_checker.sv
 dv/checkers/msf_config_checker.sv
 dv/checkers/msf_config_epoch_checker.sv
 dv/unit/config/tb_config.sv
+dv/checkers/msf_cover_checker.sv
