@@ -461,69 +461,165 @@ M10 in the collector stays waived with the argument in its row.
 Coverage
 --------
 
-``make coverage`` builds every unit testbench and both top-level testbenches a
-second time with Verilator line, branch and user coverage
-(``--coverage-line --coverage-user``) under ``build/coverage`` and repeats the
-runs of ``make test``: both unit seeds in both builds and every top-level run
-of ``TOP_CI_TESTS``. Each run writes its own data file.
-``scripts/coverage.py`` merges them with ``verilator_coverage``, adds up every
-point over its instances, both builds and all runs, and scores the files under
-``rtl/`` only. The testbench, the checkers and the reference model are not
-counted. The target fails when a run fails, a data file is missing, a cover
-point is never hit, or the total of lines or of branches is below 90%.
+Coverage is measured on the runs of ``make test`` themselves. ``make test
+COVERAGE=1`` builds every unit testbench and both top-level testbenches with
+Verilator line, branch and user coverage (``--coverage-line
+--coverage-user``, no toggle coverage) under ``build/coverage``, and runs
+them as ``make test`` does: both unit seeds in both builds and every
+top-level run of ``TOP_CI_TESTS`` in both builds. Each run writes its own data
+file and still has to pass. ``make coverage`` then only scores the data
+files, so you run the two in that order. ``.ci/run`` does so in place of a
+plain ``make test``, so every test of a landing runs once, from the coverage
+build. ``make test`` without ``COVERAGE=1`` still builds and runs the plain
+testbenches under ``build``. The loss, efficiency and planted-fault runs are
+not measured.
+
+``scripts/coverage.py`` reads every data file, adds up each point over its
+instances and runs, and scores the files under ``rtl/`` for the large build
+(its unit runs and top-level runs), the small build and both together. The
+testbench, the checkers and the reference model are not counted. The target
+fails when a data file is missing or older than its testbench, when lines or
+branches are below 90% in either build or in total, or when a cover point
+of the table below is not hit in a build that must reach it. It writes
+``build/coverage/report.txt``, every missed point of each build to
+``build/coverage/missed.txt`` and the annotated sources, with a ``%`` before
+each missed line, to ``build/coverage/annotated``.
 
 Verilator places line points on procedural statements and branch points on
 every arm of an ``if``, a ``case`` and a conditional operator, including those
 in continuous assignments. A source line counts as hit when every line point
-that spans it was reached. Code in a generate branch that neither build
-elaborates carries no point and is not counted. You can find every missed
-point in ``build/coverage/missed.txt`` and the annotated sources, with a
-``%`` before each missed line, in ``build/coverage/annotated``.
+that spans it was reached. Code in a generate branch that a build does not
+elaborate carries no point in that build.
 
 Exclusions are kept in ``dv/coverage/exclusions.tsv``, one line or range of
 lines per row with the text of its first line and a written reason. A row
 whose text has moved or that holds no point fails the target. Only constant
 functions, which run at elaboration and never in a simulated cycle, are
-excluded today.
+excluded.
 
-The test plan above names no cover points. Its cases are directed tests that
-pass or fail, and none of them counts whether its corner was reached. The
-checkers contain three ``cover property`` statements, whose hit counts the
-target reports, and the testbench has no covergroup.
+Cover points
+~~~~~~~~~~~~
 
-The last measurement did not run in full. It ran every unit seed of both builds
-except seed 1 of the large merge unit test, which failed in its coverage build
-(see the README's known issues), and all 30 top-level runs of the small build.
-The large-build top-level testbench was not built with coverage, so none of
-its 29 runs took part. The figures below are from those runs (``make
-coverage``, run target by target).
+The corner cases of the test plan are counted by ``cover property``
+statements in ``dv/checkers/msf_cover_checker.sv``, bound into the units
+named below, and ``scripts/coverage.py`` takes the list from this table. A
+point is keyed by its label, and its hits are summed over every instance
+(every lane or port). The voter, configuration and fast-command unit
+testbenches bind the same file, so their runs count as well.
 
-=========================  ===================  ===================  =====================================
-File                       Lines                Branches             Missed logic
-=========================  ===================  ===================  =====================================
-``msf_config.v``           153 of 153           53 of 54             offset address past the build's
-                                                                     layers or slopes
-``msf_counters.v``         5 of 5               3 of 4               counter saturation
-``msf_framer.v``           51 of 51             47 of 48             cluster arriving as its status slot
-                                                                     starts
-``msf_i2c_target.v``       48 of 48             31 of 32             sample edge after the acknowledge
-                                                                     bit count
-``msf_intake_port.v``      47 of 47             31 of 32             more closed clusters in a cycle than
-                                                                     queue writes
-``msf_voter.v``            39 of 39             22 of 24             sweep credit at its limit, unused
-                                                                     lane of a count group
-``msf_watchdog.v``         16 of 18             7 of 8               lag clamped at zero and at its
-                                                                     maximum
-Other 23 files             484 of 484           328 of 328
-Total                      843 of 845 (99.8%)   522 of 530 (98.5%)
-=========================  ===================  ===================  =====================================
+====================================  ======  =================================================
+Cover point                           Builds  Case
+====================================  ======  =================================================
+``c_forward_one``                     both    a vote on a cell voted by the operation just
+                                              ahead in its lane, taking the word forwarded from
+                                              the write stage
+``c_forward_two``                     both    the same at distance two, from the held word
+``c_sweep_vote_word``                 both    a sweep and a vote on one word at distance one or
+                                              two, in either order
+``c_lateness_6_accepted``             both    a hit accepted at lateness 6
+``c_lateness_7_dropped``              both    a hit dropped as late at lateness 7
+``c_lateness_6_and_7_one_crossing``   both    both of the above on one port in one crossing
+``c_out_of_window``                   both    a hit dropped as out of window
+``c_apply_six_in_flight``             both    an epoch switch after which clusters of each of the
+                                              six crossings before it are still voted in the old
+                                              bank
+``c_apply_refused_drain``             both    an apply refused and flagged in the drain
+``c_apply_refused_copy``              both    an apply refused and flagged in the bank copy
+``c_count_saturates``                 both    a duplicate cluster on one layer taking a cell
+                                              count to 7
+``c_saturated_mask_kept``             both    a duplicate cluster voting into a full count,
+                                              leaving count and layer mask unchanged
+``c_orbit_wrap``                      both    the BCID wrapping at the configured orbit length
+``c_orbit_wrap_shortest``             both    the same at the shortest length, 16
+``c_orbit_wrap_longest``              both    the same at the longest length, 4095
+``c_fcmd_bcr``                        both    a crossing reset accepted
+``c_fcmd_orbit``                      both    an orbit mark accepted
+``c_fcmd_apply``                      both    an apply accepted by the decoder
+``c_fcmd_cal``                        both    a calibration pulse accepted
+``c_fcmd_resync``                     both    a resync accepted
+``c_fcmd_corrected``                  both    a command accepted with a corrected single error
+``c_fcmd_double_dropped``             both    a command dropped for a double error
+``c_fcmd_second_dropped``             both    a second command in one crossing dropped
+``c_resync_drain``                    both    a resync in the drain of an epoch switch
+``c_resync_mid_traffic``              both    a command resync while a port queue holds entries
+``c_watchdog_close_check``            both    a watchdog resync from the close check
+``c_watchdog_slot_check``             both    a watchdog resync from the frame-slot check alone
+``c_scrub_mask_single``               both    the scrub correcting a strip-mask word
+``c_scrub_mask_double``               both    the scrub finding a double error in a strip-mask
+                                              word
+``c_scrub_offset_single``             both    the same for an offset
+``c_scrub_offset_double``             both
+``c_scrub_coef_single``               both    the same for a coefficient set
+``c_scrub_coef_double``               both
+``c_offset_read_corrected``           both    a vote reading an offset with a single error
+``c_forced_close``                    both    a forced close
+``c_queue_drop``                      both    a cluster dropped at a forced close
+``c_hitbuf_overflow``                 both    a hit-buffer overflow
+``c_votes_timer``                     both    a corrected voted register counted in each unit
+                                              counter, ``VOTES_TIMER`` to ``VOTES_COUNTERS``
+``c_votes_intake``                    both
+``c_votes_merge``                     both
+``c_votes_voter``                     both
+``c_votes_collector``                 both
+``c_votes_fitter``                    both
+``c_votes_framer``                    both
+``c_votes_config``                    both
+``c_votes_fcmd``                      both
+``c_votes_i2c``                       both
+``c_votes_counters``                  both
+====================================  ======  =================================================
 
-Ten points were excluded in that measurement, all in constant functions of
-``msf_crc16.v``, ``msf_secded.vh`` and ``msf_rank_engine.v``. The function of
-``msf_secded.vh`` has since been removed as unused, and so has its row. The three cover properties were
-all hit: ``vote_stall`` 5,847 times and an offer with its close 14,111 times
-in ``msf_voter_checker``, and a stalled hit port 248 times in
-``msf_top_checker``.
+The ``upsets`` test checks that every voted register is corrected, so one
+point per unit counter stands for all of its registers. The points in the
+voter lanes, intake ports, configuration unit, watchdog and timer name
+internal signals of those modules and must follow them when the modules
+change. The top-level points read only the counter increments, the merge
+output and the configuration's crossing tables.
+
+Results
+~~~~~~~
+
+The target has not yet passed. Its first full attempt, on this revision with
+``JOBS=4`` on an 8-core machine shared with other builds (load average 30 to
+58), did not finish by the end of the session. The measured times are below.
+
+==============================================  ==================================
+Step                                            Time
+==============================================  ==================================
+Small top-level testbench, coverage, ``-O0``,   310 s (Verilator 126 s, C++ 177 s)
+load average rising from 1 to 17
+Both top-level testbenches at once, load        Verilator about 15 min, then C++
+average 30 to 58                                1,095 s (large) and 1,112 s (small)
+The same C++ at ``-O1``                         not finished after 25 min
+Voter unit testbench, coverage, ``-O1``,        944 s and 954 s
+load average about 35
+Top-level runs, 24 at a time, load average      51 of 64 passed in 26 min, 5 to
+43 to 58                                        45 s of processor time each
+==============================================  ==================================
+
+When the session ended, 51 of the 64 top-level runs had finished and passed
+(the 13 missing are ``epoch_double``, ``epoch_partial``, ``epoch_rewrite``,
+``regs``, ``reset_alone`` and ``reset_ports`` of both builds and ``loss`` of
+the large build), and of the unit runs only the voter's four, because the
+other unit testbenches were still compiling. Scored over those 55 data files
+by ``scripts/coverage.py`` (with the constant-function rows, which need
+every file, left out), the figures are as follows. They are not a result of
+``make coverage``, which fails for the missing data.
+
+==================  ======================  ======================
+Build               Lines                   Branches
+==================  ======================  ======================
+Large               706 of 811 (87.05%)     463 of 520 (89.04%)
+Small               739 of 811 (91.12%)     480 of 520 (92.31%)
+Both builds         747 of 811 (92.11%)     484 of 520 (93.08%)
+==================  ======================  ======================
+
+Every cover point of the table was hit in both builds by those runs except
+``c_apply_six_in_flight``, ``c_apply_refused_copy``, the three
+``c_scrub_*_double`` points and ``c_hitbuf_overflow``, which none of them
+reached in either build. ``epoch_double`` should reach the refused apply in
+the copy, and the configuration unit test the double errors, but they did
+not run. No finished run reached the other two.
 
 Formal
 ------

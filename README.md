@@ -40,7 +40,8 @@ The test command is `.ci/run`. It runs these targets:
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds, and a C syntax check of `sw/msf_regs.h` |
-| `make test` | model self-test, unit tests, top-level tests of both builds |
+| `make test COVERAGE=1` | model self-test, unit tests, top-level tests of both builds, each testbench built with line, branch and user coverage |
+| `make coverage` | line and branch coverage of the RTL and the test plan's cover points over those runs, at least 90% per build and in total |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the voted register, the framer and the Hough cells at small sizes (below) |
 | `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (34 rows, 30 active, 3 proved equivalent, 1 waived) |
@@ -50,11 +51,10 @@ Longer runs are `make loss`, `make efficiency` and `make loss-occupancy`
 (the small build's loss run below the target occupancy). The SymbiYosys
 miters of `make mutants-prove` and the proofs of `make formal` read the RTL
 with the yosys-slang plugin, and `make mutants-check` checks that every
-planted-fault row is at its line. `make coverage`
-rebuilds the unit and top-level testbenches with line, branch and user
-coverage, repeats the runs of `make test` and reports the RTL's line and
-branch coverage per file, as described in `doc/verification.rst`. It is not
-part of `.ci/run`. `make synth` synthesizes the large
+planted-fault row is at its line. `make test` without `COVERAGE=1` builds
+and runs the plain testbenches, and `make coverage` scores only the data that
+`make test COVERAGE=1` left under `build/coverage`, as described in
+`doc/verification.rst`. `.ci/run` prints the time of every step. `make synth` synthesizes the large
 build on ASAP7 through the OpenROAD flow (`FLOW_HOME` must point at it) and writes per-unit cells, flops, macros and
 the worst setup paths to `build/synth/report.txt`, and `make synth-small` does
 the same for the small build.
@@ -116,6 +116,7 @@ Figures come from the make targets named in each row, on the builds named.
 | Efficiency, small build | at least 98% | 99.36% (9,936 of 10,000 tracks) | `make efficiency` |
 | Fit accuracy | within 1 LSB of NumPy | worst 0.525 LSB slope, 0.500 LSB intercept over 88,072 segments of both builds | `make efficiency`, `make loss` |
 | Frames against the reference model | bit for bit | every frame of every top-level run in `make test` matches | `make test` |
+| Coverage | 90% of RTL lines and branches per build and in total, every cover point of the test plan | not measured in full, see known issues | `make test COVERAGE=1`, `make coverage` |
 | Formal proofs | the four invariants at 4 slopes by 8 intercepts | voted register corrects one upset copy in a cycle, unbounded (widths 1, 8, 13); one whole frame per crossing slot with its crossing's segment count, bounded to 28 cycles (small build); every Hough cell read equals the accepted votes of its crossing, bounded to 16 cycles from reset for each of 4 lanes (8 bins) and to 5 cycles from a free state for lane 0; no proof of the epoch invariant; 98 s with `JOBS=2` | `make formal` |
 | Synthesis, large build (RTL with the intake hit fields voted and the merge's close rule, before the per-register vote counts and the collector and voter changes) | 360 MHz on ASAP7 | 1,081,229 cells, 116,782 flops, 136 macros, worst setup slack +552 ps at the slow corner before placement, 0 of 127,308 endpoints failing, three flops for each of 2,702 voted bits in 224 voted registers | `make synth` |
 The loss and efficiency measures are defined in `doc/verification.rst`.
@@ -219,28 +220,46 @@ reports them without failing. Nothing here fails CI.
   a single busy port loses about one cluster cycle per crossing.
 - A cluster dropped after its crossing's frame has left (possible only under
   sustained overload) is counted but flags no frame.
-- `make coverage` has not been run in full. Over the unit runs and the 30
-  small-build top-level runs it measured 99.8% of RTL lines (843 of 845) and
-  98.5% of branches (522 of 530), with all three cover properties hit. The
-  large-build top-level testbench was not built with coverage, so its 29 runs
-  are missing, and seed 1 of the large merge unit test failed in its coverage
-  build and gave no data.
-  Building the small top-level testbench with coverage took 49 minutes on a
-  shared machine and its runs 22 minutes, and the unit builds and runs about
-  80 minutes.
-- The large merge unit test, seed 1, fails when built with coverage
-  (`make coverage`) and passes in the plain build. Its random stream differs
-  between the two builds (216 clusters in the flood part of the plain run, 201
-  in the coverage run), and in the coverage run's flood part a cluster of the
-  flooded crossing 72 was dropped on port 2, which is not the flooded port,
-  and the testbench counted it as an error. Whether the merge or the
-  testbench's expectation is at fault was not settled.
-- The test plan names no cover points, so none of its corner cases is counted
-  as reached. Only the checkers' three `cover property` statements are.
+- `make coverage` has not passed, because its first full run did not finish
+  in the session on a heavily loaded machine. 51 of the 64 top-level runs and
+  the voter's four unit runs finished, all passing, and over those the RTL
+  measured 87.05% of lines and 89.04% of branches in the large build, 91.12%
+  and 92.31% in the small build, and 92.11% and 93.08% together
+  (`doc/verification.rst`). The missing runs are `epoch_double`,
+  `epoch_partial`, `epoch_rewrite`, `regs`, `reset_alone` and `reset_ports`
+  of both builds, `loss` of the large build and the collector, fitter,
+  configuration, merge, decoder and I2C unit runs.
+- Cover points not hit in either build by the finished runs:
+  `c_apply_six_in_flight` (no run voted clusters of all six crossings before
+  an epoch switch after it), `c_hitbuf_overflow`, `c_apply_refused_copy`
+  and the double-error scrub points of the three tables
+  (`c_scrub_mask_double`, `c_scrub_offset_double`, `c_scrub_coef_double`).
+  The last four are expected from `epoch_double` and the configuration unit
+  test, which did not finish. No stimulus was added for the first two, so
+  `make coverage` fails for them.
+- The cover points in the intake ports (`capture_valid_reg`,
+  `latest_match`), the configuration unit (`apply_refuse`, `drain_reg`,
+  `copy_reg`), the timer (`last_phase`, `orbit_end`), the watchdog and the
+  voter lanes name internal signals, and the top-level resync point names
+  `fcmd_resync_load`. They must be renamed when the strip-pair intake, the
+  split configuration unit and the distributed `init_busy` and resync land.
+- The whole `.ci/run` with coverage has not been timed. The coverage
+  testbenches compile at `-O0`, and their top-level runs took 5 to 45 s of
+  processor time each, but on the loaded machine the two top-level builds took
+  about 33 minutes and the finished runs 26 minutes.
+- The flood case of the merge unit test (seed 1, large build) failed in its
+  coverage build because the testbench expected clusters of the force-closed
+  crossing to be dropped on the flooded port alone. The interface
+  specification drops every queued cluster of a force-closed crossing,
+  whatever its port. In that run's random stream port 2 held clusters of
+  later crossings ahead of its three clusters of the flooded crossing, and
+  the round-robin merge, which issued a cluster in every cycle from the window
+  close to the deadline, did not reach them. The testbench now accepts such
+  drops and requires a cluster in every one of those cycles instead. The
+  merge was not changed.
 - Verilator counts lines on procedural statements only, so a continuous
   assignment is measured by the branches of its conditional operators alone.
-- `make coverage` is not run by `.ci/run`, because it takes over three hours,
-  and `make pnr` has not been run.
+- `make pnr` has not been run.
 - The formal proofs of the framer (28 cycles) and of the Hough cells (16
   cycles from reset, one lane a task, and 5 cycles from a free state) are
   bounded. The cell proof runs without resync,
