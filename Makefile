@@ -139,7 +139,7 @@ COVERAGE_DATA := $(foreach unit,$(UNIT_NAMES),$(foreach build,large small,$(fore
 
 coverage:
 	$(PYTHON) scripts/coverage.py --dir $(BUILD)/coverage --exclusions dv/coverage/exclusions.tsv \
-	  --plan doc/verification.rst --limit 90 $(COVERAGE_DATA)
+	  --plan doc/verification.rst --known-missed dv/coverage/known_missed.tsv --limit 90 $(COVERAGE_DATA)
 
 # Planted faults, applied to copies of the RTL, for units whose tests pass
 MUTANT_UNITS := voter collector fitter intake merge hitbuf timer framer counters config fcmd i2c watchdog

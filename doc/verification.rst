@@ -631,6 +631,13 @@ point is keyed by its label, and its hits are summed over every instance
 (every lane or port). The voter, configuration and fast-command unit
 testbenches bind the same file, so their runs count as well.
 
+A point of this table that no test reaches yet is listed, by build, in
+``dv/coverage/known_missed.tsv`` with its reason and in the README's known
+issues. ``make coverage`` reports it and does not fail on it, in the same way
+that a known failing test runs without failing ``make test``. A listed point
+that is hit is reported, so that its row can leave. Every other point must be
+hit in each build its row names.
+
 ====================================  ======  =================================================
 Cover point                           Builds  Case
 ====================================  ======  =================================================

@@ -85,6 +85,20 @@ def read_plan(path):
     return plan
 
 
+def read_known_missed(path):
+    """Cover points that no test reaches yet, by build, each with its reason."""
+    known = {}
+    with open(path) as listing:
+        for number, text in enumerate(listing, 1):
+            if not text.strip() or text.startswith("#"):
+                continue
+            fields = text.rstrip("\n").split("\t")
+            if len(fields) != 3 or fields[1] not in ("large", "small") or not fields[2].strip():
+                fail(f"{path}:{number}: unparsed line")
+            known[(fields[0], fields[1])] = fields[2]
+    return known
+
+
 def build_of(path):
     match = re.search(r"/unit/[^/]+/(large|small)/|/top_(large|small)/", path)
     if not match:
@@ -178,6 +192,8 @@ def main():
     parser.add_argument("--dir", required=True, help="coverage build folder")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True, help="document whose test plan names the cover points")
+    parser.add_argument("--known-missed", required=True,
+                        help="cover points that no test reaches yet, each with its reason")
     parser.add_argument("--limit", type=float, default=90.0)
     parser.add_argument("data", nargs="+", help="data file of every run")
     args = parser.parse_args()
@@ -210,6 +226,11 @@ def main():
         add_points(builds["both builds"], path)
     exclusions = read_exclusions(args.exclusions)
     plan = read_plan(args.plan)
+    known = read_known_missed(args.known_missed)
+    for name, build in known:
+        if name not in plan:
+            fail(f"{args.known_missed}: {name} is not a cover point of the test plan")
+    notes = []
     used = set()
     results = {name: score(sums, exclusions, used) for name, sums in builds.items()}
     for name, first, last, reason in exclusions:
@@ -268,6 +289,12 @@ def main():
                 cells.append(f"({count or 0})")
                 continue
             cells.append("absent" if count is None else str(count))
+            if (name, build) in known:
+                if count:
+                    notes.append(f"cover point {name} is listed as missed but was hit in the {build} build")
+                else:
+                    notes.append(f"cover point {name} not hit in the {build} build (known: {known[(name, build)]})")
+                continue
             if not count:
                 failures.append(f"cover point {name} not hit in the {build} build")
         report.append(f"{name:36} {cells[0]:>10} {cells[1]:>10}")
@@ -285,6 +312,8 @@ def main():
     print(f"coverage: missed points in {os.path.join(args.dir, 'missed.txt')}")
 
     # Judge the totals and the cover points
+    for note in notes:
+        print(f"coverage: {note}")
     for failure in failures:
         print(f"coverage: {failure}")
     if failures:

@@ -165,6 +165,11 @@ or a weakness found so far. Tests that fail are listed in
 `TOP_KNOWN_FAILING` in `dv/tb/top.mk` and run by `make test-known`, which
 reports them without failing. Nothing here fails CI.
 
+- Two cover points of the test plan are reached by no test, so `make
+  coverage` reports them as known missed (`dv/coverage/known_missed.tsv`)
+  instead of failing: `c_apply_six_in_flight` (an apply while clusters of all
+  six older crossings are still being voted) and `c_hitbuf_overflow` (a
+  cluster beyond the hit buffer's slots of one layer in one crossing).
 - `make loss` (both builds, seeds 1 and 2) and `make loss-occupancy` (small
   build, seed 1, means 6 to 9 in steps of 0.5) have not been run to the end
   with strip pairs on the ports, so the loss rows of Results still give the
