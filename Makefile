@@ -18,14 +18,11 @@ SMALL_F := rtl/msf_small.f
 SMALL_PARAMS := -GNUM_LAYERS=4 -GNUM_STRIPS=256 -GNUM_PORTS=2 -GNUM_SLOPES=32 \
                 -GNUM_BINS=64 -GNUM_SEGMENTS=2 -GLINK_W=16 -GHB_SLOTS=12
 # C++ optimization of the simulators. Planted-fault runs build many copies and
-# use -O0, which compiles several times faster. So do coverage builds, because
-# their top-level C++ is several times larger.
+# use -O0, which compiles several times faster. Coverage builds keep -O1,
+# because the longest top-level runs take several times longer at -O0 than
+# the build saves.
 COVERAGE ?= 0
-ifeq ($(COVERAGE),1)
-SIM_OPT ?= -O0
-else
 SIM_OPT ?= -O1
-endif
 VERILATOR_TB := --binary --timing --assert -Wno-fatal -Irtl --x-assign unique --x-initial unique \
                 -O2 -CFLAGS $(SIM_OPT) --build-jobs $(JOBS)
 
