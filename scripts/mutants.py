@@ -47,12 +47,16 @@ def run(command, cwd=None, timeout=None):
                           stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
 
 
-def candidate_lines(units):
+def candidate_lines(units, spans=None):
     lines = []
     for unit, files in units.items():
         for path in files:
             with open(path) as handle:
                 for number, text in enumerate(handle, start=1):
+                    # Keep to the line spans a units list gives for its file
+                    if spans and (unit, path) in spans and not any(
+                            first <= number <= last for first, last in spans[(unit, path)]):
+                        continue
                     code = text.split("//")[0]
                     if not code.strip() or code.strip().startswith(("input", "output", "parameter",
                                                                      "localparam", "module", "wire",
@@ -73,7 +77,7 @@ def mutate(text):
     return None
 
 
-def read_units(path):
+def read_units(path, spans=None):
     units = {}
     tests = {}
     with open(path) as handle:
@@ -82,14 +86,21 @@ def read_units(path):
             if len(fields) >= 3 and not line.startswith("#"):
                 units.setdefault(fields[0], []).append(fields[1])
                 tests[fields[0]] = fields[2]
+
+                # Read the optional line spans, such as 223-373,397-403
+                if len(fields) >= 4 and spans is not None:
+                    for span in fields[3].split(","):
+                        first, last = span.split("-")
+                        spans.setdefault((fields[0], fields[1]), []).append((int(first), int(last)))
     return units, tests
 
 
 def draw(args):
     if os.path.exists(TABLE) and not args.add:
         sys.exit("FAIL: table exists; rows are only added with --add")
-    units, tests = read_units(args.units)
-    lines = candidate_lines(units)
+    spans = {}
+    units, tests = read_units(args.units, spans)
+    lines = candidate_lines(units, spans)
     if os.path.exists(TABLE):
         drawn = {(row["file"], row["old"]) for row in load_table()}
         lines = [entry for entry in lines if (entry[1], entry[4].strip()) not in drawn]
