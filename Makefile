@@ -134,7 +134,7 @@ coverage:
 	  --runs $(COVERAGE_RUNS) --limit 90
 
 # Planted faults, applied to copies of the RTL, for units whose tests pass
-MUTANT_UNITS := voter collector fitter intake merge hitbuf timer framer counters config fcmd i2c watchdog
+MUTANT_UNITS := voter collector fitter intake merge hitbuf timer framer counters config secded tmr fcmd i2c watchdog
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --build $(BUILD) --jobs $(JOBS) --timeout 2400 --units $(subst $(space),$(comma),$(strip $(MUTANT_UNITS)))
@@ -144,7 +144,7 @@ mutants-check:
 	$(PYTHON) scripts/mutants.py check
 
 # Equivalence proofs of the planted faults marked equivalent
-MUTANT_PROOFS := M22 M40 M44
+MUTANT_PROOFS := M22 M40 M44 M64
 
 mutants-prove:
 	@for id in $(MUTANT_PROOFS); do $(PYTHON) scripts/mutants.py prove --build $(BUILD) $$id || exit 1; done
