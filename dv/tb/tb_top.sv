@@ -2171,6 +2171,18 @@ module tb_top #(
     if (counter(index) != 0) tb_error($sformatf("%s is %0d", name, counter(index)));
   endfunction
 
+  // Fail on any vote correction in a run without upsets
+  localparam integer CntVoteMismatch = 9;
+  localparam integer CntVotesTimer = 20;
+  localparam integer CntVotesCounters = 30;
+
+  function automatic void expect_no_votes();
+    expect_zero(CntVoteMismatch, "VOTE_MISMATCH");
+    for (int index = CntVotesTimer; index <= CntVotesCounters; index++) begin
+      expect_zero(index, $sformatf("vote counter %0d", index));
+    end
+  endfunction
+
   // Release reset and start a new crossing sequence
   task automatic release_reset();
     @(negedge clk);
@@ -2306,7 +2318,10 @@ module tb_top #(
     // inlines into each test as a separate function instead of one coroutine that takes the C++
     // compiler most of an hour.
     case (test_name)
-      "random": fork test_random(); join
+      "random": begin
+        fork test_random(); join
+        expect_no_votes();
+      end
       "same_cell": fork test_same_cell(); join
       "lateness": fork test_lateness(); join
       "saturation": fork test_saturation(); join
