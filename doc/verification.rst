@@ -425,8 +425,42 @@ You can run chosen rows with ``scripts/mutants.py run --only``, naming their
 units with ``--units``. ``make mutants-check`` checks that the old text of
 every row is at its line and counts the rows by status and class.
 
-The table holds 34 rows: 30 active (15 control and 15 data), three proved
-equivalent and one waived. ``make mutants-prove`` runs the three proofs, and
+Rows are drawn by ``scripts/mutants.py draw --add``, which lists every line
+of the named files that holds one of its fixed operators, sorts the lines into
+control and data, shuffles each class with ``shuf`` and takes half of the count
+from each. Lines already in the table are skipped, so a draw depends on the
+table as it stood. A units list names the unit, file and catching test of each
+file, and may limit a file to line spans. Rows M45 to M66 came from five draws,
+made one after the other on the table that ended at M44. Each units list under
+``dv/mutants`` is also its own random source, so you can repeat a draw with
+``python3 scripts/mutants.py draw --add --units LIST --source LIST --count N``
+at the commit that added the rows:
+
+=======  ==========================  =====  ==========================================
+Rows     Units list                  Count  Files
+=======  ==========================  =====  ==========================================
+M45-48   ``units_epoch.txt``         4      epoch control
+M49-52   ``units_scrub.txt``         4      scrub lines of the tables and coefficient
+                                            set
+M53-58   ``units_config.txt``        6      rest of the configuration unit, SECDED
+                                            encoder and decoder
+M59-64   ``units_top.txt``           6      hit buffer, counters, CRC, voted register
+M65-66   ``units_voted.txt``         2      counters, voted register
+=======  ==========================  =====  ==========================================
+
+The configuration unit, the epoch control, the scrub and the SECDED codec are
+caught by ``unit-config-small``. The hit buffer and the voted register are
+caught by ``unit-fitter-small``, whose testbench holds the hit buffer and flips
+copies of the fitter's voted registers, because a top-level build costs several
+times more CI time. The counters and the CRC are caught by
+``top-small-random-1``. The run of a random test without upsets fails on any
+vote correction (``VOTE_MISMATCH`` and the per-unit vote counters).
+
+M58 and M62 left the table because they do not build. Each turns a generate
+loop into one that counts down from zero.
+
+The table holds 54 rows: 49 active (26 control and 23 data), four proved
+equivalent and one waived. ``make mutants-prove`` runs the four proofs, and
 a row is marked proved only when its proof passes:
 
 =====  ==========================  =================================================
@@ -439,6 +473,8 @@ M40    ``dv/mutants/M40.sby``      SymbiYosys miter of ``msf_i2c_target`` at the
                                    (timeout 360,000 cycles), k-induction at depth 2
 M44    ``dv/mutants/M44.sby``      SymbiYosys miter of ``msf_watchdog`` with
                                    ``msf_timer`` driving it, k-induction at depth 2
+M64    ``dv/mutants/M64.eqy``      eqy, SAT strategy, on ``msf_crc16`` at the frame
+                                   widths of both builds (272 and 128 bits)
 =====  ==========================  =================================================
 
 Each miter holds the original module and the mutated copy, whose module is
@@ -460,6 +496,10 @@ cycle after reset, and the timer sets ``init_busy`` on every reset. The timer
 drives the watchdog in ``msf_top`` and in the fast-command testbench as well.
 Its resync input is free, which covers the resync that the watchdog feeds
 back to it. Neither miter injects upsets.
+
+M64 sets the starting value of the CRC tap function to all ones. The loop that
+follows writes every tap bit, so the taps, which are constants of elaboration,
+come out the same.
 
 M10 in the collector stays waived with the argument in its row.
 

@@ -43,7 +43,7 @@ The test command is `.ci/run`. It runs these targets:
 | `make test` | model self-test, unit tests, top-level tests of both builds |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the voted register, the framer and the Hough cells at small sizes (below) |
-| `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (34 rows, 30 active, 3 proved equivalent, 1 waived) |
+| `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (54 rows, 49 active, 4 proved equivalent, 1 waived) |
 | `make mutants-prove` | eqy and SymbiYosys proofs of the planted faults marked equivalent |
 
 Longer runs are `make loss`, `make efficiency` and `make loss-occupancy`
@@ -189,6 +189,18 @@ reports them without failing. Nothing here fails CI.
   only with `msf_timer` driving `init_busy_early`, as in `msf_top`. At the
   watchdog's own ports, with `init_busy_early` low after reset, the lag's
   reset value is read. Neither miter injects upsets. M10 is the one waiver left.
+- Rows M45 to M66 were drawn over the configuration unit, SECDED codec, hit
+  buffer, counters, CRC and voted register, and most of them have not been
+  run against their tests yet. M45 was killed by `unit-config-small`, M64
+  survived and is proved equivalent by eqy, and M65 survived
+  `top-small-random-1`, which now fails on any vote correction. M58 and M62
+  left the table because they do not build. M56 makes the reset loop of the
+  strip-mask table count down from zero, and its run was stopped while it
+  built.
+- On this machine, one planted-fault copy of the configuration testbench took
+  22 minutes to build and run and a top-level copy about 15 minutes, with two
+  copies building at once, so the 22 new rows add hours to `make mutants` at
+  that load.
 - The I2C target has no upset-injection test of its own.
 - `regs` samples each table instead of reading it whole, because one byte at
   1 MHz costs 3,240 cycles, about a second of simulation in the large build.
