@@ -448,13 +448,14 @@ M59-64   ``units_top.txt``           6      hit buffer, counters, CRC, voted reg
 M65-66   ``units_voted.txt``         2      counters, voted register
 =======  ==========================  =====  ==========================================
 
-The configuration unit, the epoch control, the scrub and the SECDED codec are
-caught by ``unit-config-small``. The hit buffer and the voted register are
-caught by ``unit-fitter-small``, whose testbench holds the hit buffer and flips
-copies of the fitter's voted registers, because a top-level build costs several
-times more CI time. The counters and the CRC are caught by
-``top-small-random-1``. The run of a random test without upsets fails on any
-vote correction (``VOTE_MISMATCH`` and the per-unit vote counters).
+The rows of the configuration unit and the SECDED codec name
+``unit-config-small`` as their test. The hit buffer and the voted register
+name ``unit-fitter-small``, whose testbench holds the hit buffer and flips
+copies of the fitter's voted registers, because a top-level build costs
+several times more CI time. The counters and the CRC name
+``top-small-random-1``. A random run without upsets fails on any vote
+correction (``VOTE_MISMATCH`` and the per-unit vote counters), which catches
+a wrong reset value of a unit's correction count.
 
 M58 and M62 left the table because they do not build. Each turns a generate
 loop into one that counts down from zero.

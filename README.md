@@ -193,14 +193,15 @@ reports them without failing. Nothing here fails CI.
   buffer, counters, CRC and voted register, and most of them have not been
   run against their tests yet. M45 was killed by `unit-config-small`, M64
   survived and is proved equivalent by eqy, and M65 survived
-  `top-small-random-1`, which now fails on any vote correction. M58 and M62
+  `top-small-random-1` until that run was made to fail on any vote
+  correction, and is killed since. M58 and M62
   left the table because they do not build. M56 makes the reset loop of the
   strip-mask table count down from zero, and its run was stopped while it
   built.
 - On this machine, one planted-fault copy of the configuration testbench took
-  22 minutes to build and run and a top-level copy about 15 minutes, with two
-  copies building at once, so the 22 new rows add hours to `make mutants` at
-  that load.
+  22 minutes to build and run and a top-level copy 7 to 15 minutes, with two
+  copies building at once, so the new rows can add well over an hour to
+  `make mutants` at that load.
 - The I2C target has no upset-injection test of its own.
 - `regs` samples each table instead of reading it whole, because one byte at
   1 MHz costs 3,240 cycles, about a second of simulation in the large build.
