@@ -448,6 +448,10 @@ M59-64   ``units_top.txt``           6      hit buffer, counters, CRC, voted reg
 M65-66   ``units_voted.txt``         2      counters, voted register
 =======  ==========================  =====  ==========================================
 
+The scrub list keeps to the scrub lines of ``msf_config_tables.v`` and
+``msf_config_coef.v``. The fourth draw took no line of the counters or the
+voted register, so the fifth draw covers those two files.
+
 The rows of the configuration unit and the SECDED codec name
 ``unit-config-small`` as their test. The hit buffer and the voted register
 name ``unit-fitter-small``, whose testbench holds the hit buffer and flips
@@ -455,7 +459,9 @@ copies of the fitter's voted registers, because a top-level build costs
 several times more CI time. The counters and the CRC name
 ``top-small-random-1``. A random run without upsets fails on any vote
 correction (``VOTE_MISMATCH`` and the per-unit vote counters), which catches
-a wrong reset value of a unit's correction count.
+a wrong reset value of a unit's correction count. The fitter testbench adds
+the hit buffer's corrections to the fitter's, so they must match the flipped
+fitter bits there as well.
 
 M58 and M62 left the table because they do not build. Each turns a generate
 loop into one that counts down from zero.

@@ -345,8 +345,12 @@ module tb_fitter;
   int flips = 0;
   int mismatches = 0;
 
+  // Add the hit buffer's corrections, which stay zero because no copy of its
+  // voted registers is flipped
+  logic [`MSF_VOTES_HITBUF_W-1:0] hitbuf_vote_mismatch_count;
+
   always @(posedge clk) begin
-    if (!rst) mismatches += int'(vote_mismatch_count);
+    if (!rst) mismatches += int'(vote_mismatch_count) + int'(hitbuf_vote_mismatch_count);
   end
 
   // Flip one bit of one copy of a voted register
@@ -472,7 +476,8 @@ module tb_fitter;
       .rd_valid      (buf_rd_valid),
       .rd_centroid   (buf_rd_centroid),
       .ovf_valid     (buf_ovf_valid),
-      .ovf_seq       (buf_ovf_seq)
+      .ovf_seq       (buf_ovf_seq),
+      .vote_mismatch_count(hitbuf_vote_mismatch_count)
   );
 
   // Compare the hit buffer with its model once a crossing is complete. A
