@@ -144,7 +144,7 @@ mutants-check:
 	$(PYTHON) scripts/mutants.py check
 
 # Equivalence proofs of the planted faults marked equivalent
-MUTANT_PROOFS := M22 M40 M44 M64
+MUTANT_PROOFS := M22 M40 M44 M49 M64
 
 mutants-prove:
 	@for id in $(MUTANT_PROOFS); do $(PYTHON) scripts/mutants.py prove --build $(BUILD) $$id || exit 1; done

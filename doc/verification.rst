@@ -466,8 +466,8 @@ fitter bits there as well.
 M58 and M62 left the table because they do not build. Each turns a generate
 loop into one that counts down from zero.
 
-The table holds 54 rows: 49 active (26 control and 23 data), four proved
-equivalent and one waived. ``make mutants-prove`` runs the four proofs, and
+The table holds 54 rows: 48 active (25 control and 23 data), five proved
+equivalent and one waived. ``make mutants-prove`` runs the five proofs, and
 a row is marked proved only when its proof passes:
 
 =====  ==========================  =================================================
@@ -480,6 +480,9 @@ M40    ``dv/mutants/M40.sby``      SymbiYosys miter of ``msf_i2c_target`` at the
                                    (timeout 360,000 cycles), k-induction at depth 2
 M44    ``dv/mutants/M44.sby``      SymbiYosys miter of ``msf_watchdog`` with
                                    ``msf_timer`` driving it, k-induction at depth 2
+M49    ``dv/mutants/M49.sby``      SymbiYosys miter of ``msf_config_coef`` at one
+                                   layer (four coefficient words, RAM mapped to
+                                   flops), k-induction at depth 2
 M64    ``dv/mutants/M64.eqy``      eqy, SAT strategy, on ``msf_crc16`` at the frame
                                    widths of both builds (272 and 128 bits)
 =====  ==========================  =================================================
@@ -503,6 +506,15 @@ cycle after reset, and the timer sets ``init_busy`` on every reset. The timer
 drives the watchdog in ``msf_top`` and in the fast-command testbench as well.
 Its resync input is free, which covers the resync that the watchdog feeds
 back to it. Neither miter injects upsets.
+
+M49 sets the reset value of the coefficient scrub's held double-error flag.
+The flag is read only while a write-back is pending, and a write-back is
+pending only in the cycle after a scrub read, which loads the flag. The RAM
+has no reset and is written in the reset cycle from the state before it, so
+the M49 miter assumes that both copies start alike, and asserts that the RAM
+words, the voted copies and the held words match. The flag's logic does not
+depend on the number of layers. At the small build's four layers the
+induction did not finish in 15 minutes on this machine.
 
 M64 sets the starting value of the CRC tap function to all ones. The loop that
 follows writes every tap bit, so the taps, which are constants of elaboration,

@@ -43,7 +43,7 @@ The test command is `.ci/run`. It runs these targets:
 | `make test` | model self-test, unit tests, top-level tests of both builds |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the voted register, the framer and the Hough cells at small sizes (below) |
-| `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (54 rows, 49 active, 4 proved equivalent, 1 waived) |
+| `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (54 rows, 48 active, 5 proved equivalent, 1 waived) |
 | `make mutants-prove` | eqy and SymbiYosys proofs of the planted faults marked equivalent |
 
 Longer runs are `make loss`, `make efficiency` and `make loss-occupancy`
