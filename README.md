@@ -190,14 +190,15 @@ reports them without failing. Nothing here fails CI.
   watchdog's own ports, with `init_busy_early` low after reset, the lag's
   reset value is read. Neither miter injects upsets. M10 is the one waiver left.
 - Rows M45 to M66 were drawn over the configuration unit, SECDED codec, hit
-  buffer, counters, CRC and voted register, and most of them have not been
-  run against their tests yet. M45 was killed by `unit-config-small`, M64
-  survived and is proved equivalent by eqy, and M65 survived
-  `top-small-random-1` until that run was made to fail on any vote
-  correction, and is killed since. M58 and M62
-  left the table because they do not build. M56 makes the reset loop of the
-  strip-mask table count down from zero, and its run was stopped while it
-  built.
+  buffer, counters, CRC and voted register. M45, M60, M61, M63 and M66 are
+  killed by their tests. M59 and M65 survived until the fitter testbench
+  counted the hit buffer's corrections and the random top-level run failed on
+  any vote correction, and are killed since. M49 and M64 are proved
+  equivalent. M58 and M62 left the table because they do not build. The
+  other configuration rows (M46 to M48, M50 to M57) have not been run to
+  their result. M56 makes the reset loop of the strip-mask table count down
+  from zero, so its run may end on the wall-clock time-out rather than on a
+  test.
 - On this machine, one planted-fault copy of the configuration testbench took
   22 minutes to build and run and a top-level copy 7 to 15 minutes, with two
   copies building at once, so the new rows can add well over an hour to
