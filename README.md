@@ -199,10 +199,11 @@ reports them without failing. Nothing here fails CI.
   their result. M56 makes the reset loop of the strip-mask table count down
   from zero, so its run may end on the wall-clock time-out rather than on a
   test.
-- On this machine, one planted-fault copy of the configuration testbench took
-  22 minutes to build and run and a top-level copy 7 to 15 minutes, with two
-  copies building at once, so the new rows can add well over an hour to
-  `make mutants` at that load.
+- On this loaded machine, with two copies building at once, one planted-fault
+  copy of the configuration testbench took 22 minutes to build and run, a
+  top-level copy 7 to 15 minutes and a fitter copy under three minutes. The
+  13 new configuration rows can then add more than an hour to `make mutants`,
+  which puts the 60-minute limit of `.ci/run` at risk.
 - The I2C target has no upset-injection test of its own.
 - `regs` samples each table instead of reading it whole, because one byte at
   1 MHz costs 3,240 cycles, about a second of simulation in the large build.
