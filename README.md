@@ -202,7 +202,7 @@ reports them without failing. Nothing here fails CI.
 - On this loaded machine, with two copies building at once, one planted-fault
   copy of the configuration testbench took 22 minutes to build and run, a
   top-level copy 7 to 15 minutes and a fitter copy under three minutes. The
-  13 new configuration rows can then add more than an hour to `make mutants`,
+  12 active configuration rows can then add more than an hour to `make mutants`,
   which puts the 60-minute limit of `.ci/run` at risk.
 - The I2C target has no upset-injection test of its own.
 - `regs` samples each table instead of reading it whole, because one byte at
