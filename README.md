@@ -196,8 +196,8 @@ reports them without failing. Nothing here fails CI.
   top-level run failed on any vote correction, and are killed since. M49 and
   M64 are proved equivalent. M58 and M62 left the table because they do not
   build.
-- M55 survives `unit-config-small`. It accepts a strip-mask register write
-  whose layer or byte field alone is in range, and no test writes a mask
+- M55 survives `unit-config-small`. It decodes a strip-mask register address
+  whose layer or byte field alone is in range, and no test accesses a mask
   address with only one field out of range.
 - M51, M52 and M56 have not been run to their result. M56 makes the reset
   loop of the strip-mask table count down from zero, so its run may end on
