@@ -190,7 +190,7 @@ reports them without failing. Nothing here fails CI.
   watchdog's own ports, with `init_busy_early` low after reset, the lag's
   reset value is read. Neither miter injects upsets. M10 is the one waiver left.
 - Rows M45 to M66 were drawn over the configuration unit, SECDED codec, hit
-  buffer, counters, CRC and voted register. M45 to M48, M50, M51, M53, M54, M57,
+  buffer, counters, CRC and voted register. M45 to M48, M50 to M54, M57,
   M60, M61, M63 and M66 are killed by their tests. M59 and M65 survived until
   the fitter testbench counted the hit buffer's corrections and the random
   top-level run failed on any vote correction, and are killed since. M49 and
@@ -199,7 +199,7 @@ reports them without failing. Nothing here fails CI.
 - M55 survives `unit-config-small`. It decodes a strip-mask register address
   whose layer or byte field alone is in range, and no test accesses a mask
   address with only one field out of range.
-- M52 and M56 have not been run to their result. M56 makes the reset
+- M56 has not been run to its result. It makes the reset
   loop of the strip-mask table count down from zero, so its run may end on
   the wall-clock time-out rather than on a test.
 - On this loaded machine, with two copies building at once, one planted-fault
