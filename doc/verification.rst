@@ -56,8 +56,11 @@ hexadecimal.
 Record                                                     Written when
 =========================================================  ===================================================
 ``R``                                                      reset ends; crossing numbering restarts
-``H <xing> <port> <layer> <strip> <bcid> <bcr>``           a hit is transferred in crossing xing (layer is
-                                                           the chamber layer)
+``H <xing> <port> <layer> <strip> <bcid> <bcr> <pair>``    a strip or a pair is transferred in crossing xing
+                                                           (layer is the chamber layer, strip the first
+                                                           strip, pair 1 for a pair and 0 for a single
+                                                           strip, decimal; a record without the pair field
+                                                           is a single strip)
 ``F <xing> <w0> ... <w8>``                                 the nine words sent in crossing xing
 ``T <xing> <intercept> <slope> <mask>``                    truth of a track of crossing xing (decimal floats, 1/8
                                                            strips and 1/8 strips per z unit; mask of layers
@@ -99,22 +102,37 @@ calibration pulses, resyncs and applies, and adds to the applies the crossings
 of the ``A`` records. A fit result cleared in the framer makes a frame without segments
 and, with ``WATCHDOG`` above zero, a watchdog resync 16 crossings later. The model
 takes the bank and epoch of every crossing from the applies and the ``U``
-records. The ``epoch`` test forces the apply inputs of ``msf_config``
-instead of sending the command, and it deposits bytes only into the shadow
-bank, well away from an epoch boundary or a copy. The model cannot place the end of a copy exactly, so an apply
+records. The ``epoch`` test sends its applies as fast commands, as the other
+epoch tests do, and it deposits bytes only into the shadow bank, well away
+from an epoch boundary or a copy. The model cannot place the end of a copy exactly, so an apply
 received less than 520 cycles after a drain ends fails the check.
 
-The ``watchdog_close`` test makes a crossing without a close. It forces
-``u_merge.close_now`` low once crossing 149 has closed and releases it in
+The ``watchdog_close`` tests make a crossing without a close. They force
+``u_merge.close_now`` low once crossing 149 has closed and release it in
 phase 0 of the resync crossing, so crossing 150 and every later one stay
-open. With ``WATCHDOG`` at 2 the watchdog finds 150 open in phase 0 of
-crossing 162, the resync acts at the start of 163, and the receiver model
-expects alignment frames in slots 163 to 176. No hits are sent for crossings
-151 to 162, which wait behind the held close and are discarded, so that no
-port queue fills. The run is started with ``+merge_deadline_off``, which turns
-off the merge checker's deadline assertion and nothing else. The testbench
-requires exactly one watchdog resync, no command resync, no forced close and
-no queue drop.
+open. No hits are sent for the crossings between 150 and the resync, which
+wait behind the held close and are discarded, so that no port queue fills.
+The runs are started with ``+merge_deadline_off``, which turns off the merge
+checker's deadline assertion and nothing else. The testbench requires exactly
+one watchdog resync, no command resync, no forced close and no queue drop,
+and the receiver model expects alignment frames in the 14 slots from the
+resync on.
+
+==========================  ==========  ===========================================
+Test                        WATCHDOG    Stall and resync
+==========================  ==========  ===========================================
+``watchdog_close``          2           close check in 162, resync at 163, before
+                                        the frame of 150 is due
+``watchdog_close_late``     4           close check in 164, the crossing in which
+                                        the frame of 150 leaves, resync at 165
+``watchdog_close_slot``     8           slot check in 165 finds the frame of 150
+                                        without a fit result, resync at 166, so the
+                                        frames of 150 and 151 leave
+==========================  ==========  ===========================================
+
+In ``watchdog_close_late`` and ``watchdog_close_slot`` crossing 150 carries
+K + 2 tracks through cells far apart in slope, so that it would overflow its
+candidates if it closed. Its frame must still carry the CANDIDATES flag clear.
 
 The model reads an ``O`` record of crossing k as k and every later crossing
 before the next resync never closing, so none of them counts a candidate
@@ -122,13 +140,12 @@ overflow. With ``WATCHDOG`` = M above zero the close check finds k open in
 crossing k + 10 + M, and the slot check finds its frame without a fit result in
 crossing k + 15. The first of the two at which k is still live places the
 resync in the crossing after it, so a margin of 5 or more gives k + 16. A frame
-of a held crossing sent before that resync has no segments. The checker
-compares it without the CANDIDATES flag, because the interface specification
-does not say whether a crossing that never closes has its ghosts removed, and
-it only bounds the status of every held crossing after k, because their
-clusters may still wait in the port queues. ``watchdog_close`` runs with M at
-2, so such frames are checked only by the model self-test (``make
-test-model``).
+of a held crossing sent before that resync has no segments, and the checker
+compares its flags, the CANDIDATES flag included, and its epoch and BCID. It
+only bounds the status of every held crossing after k, because their clusters
+may still wait in the port queues. The check log reports how many held frames
+belong to crossings that would have overflowed their candidates had they
+closed.
 
 The model commits every ``S`` record into the shadow bank that is current at
 its crossing, and holds one received from the first crossing of an epoch to the
@@ -153,6 +170,34 @@ counters and ``I2C_TIMEOUTS``) are counted in the check log. The testbench
 compares every byte it reads with its own image as well, and checks the vote
 counters and ``I2C_TIMEOUTS`` itself.
 
+The model takes each ``H`` record as one transfer. It finds the lateness once
+for both hits of a pair, so a pair is accepted or dropped whole and a dropped
+pair counts two hits. A pair at the last strip of its layer counts in
+``PAIRS_AT_LAST_STRIP`` whatever its lateness and is then a single hit. The
+model masks each hit of an accepted pair on its own and takes the two hits in
+strip order through the cluster rule, with the mask and the cluster width of
+the bank of the crossing that the pair belongs to. ``PAIRS_AT_LAST_STRIP`` is
+checked exactly, also for a pair transferred in the crossing before a resync,
+because the interface specification counts the transfer.
+
+The ``pairs`` test starts with a cluster width of 3 in both banks and strips
+41 and 52 masked on every layer. It deposits a width of 1 and a mask of strip
+102 of layer 0 into the shadow in crossing 100, applies them from crossing
+112, deposits a width of 2 in crossing 190 and applies it from crossing 202. A
+resync acts in crossing 232. The front-end model sends a pair at the last
+strip of a layer for a cluster that runs one strip past the layer. In
+crossings 130 and 160 one port (port 0, then the last port) gets a pair in
+every cycle from cycle 65 to 77 of the crossing, while the other port holds
+its close marker of the crossing behind twelve pairs sent in cycles 51 to 62.
+In cycle 68 a pair of the next crossing on the second layer of the filled
+port leaves a cluster open into that crossing's close in cycle 72. No crossing
+gets more than four pairs on a layer there, so no hit buffer overflows. The
+burst is kept that short because a marker written behind a nearly full queue
+of single-strip clusters reaches the merge about 30 cycles later, past its
+vote deadline. The testbench requires
+that the filled port saw ready low at least once, and the checker requires
+every frame and counter to match the model.
+
 Hits transferred in the crossing before a resync may be flushed before they are
 counted, so the checker accepts ``LATE_HITS`` and ``OUT_OF_WINDOW_HITS`` in a
 range for them. It also fails two cases that the interface specification does
@@ -169,6 +214,31 @@ Case                                            Test
 Tracks, noise and jitter on fixed seeds         ``random``, both builds
 Back-to-back hits on one cell                   ``same_cell``
 A hit at lateness 6 and one at lateness 7       ``lateness``
+A pair whenever two strips of one cluster are   every top-level test, both builds
+adjacent, a single strip otherwise
+A pair extending the open cluster, pairs split  ``pairs``, both builds (width 0 in the model
+by a cluster width of 3, 2 and 1                self-test)
+A pair with its first or its second strip       ``pairs``, both builds
+masked
+A pair at the last strip of every layer, alone  ``pairs``, both builds
+and after an open cluster, its segment along
+the chamber edge and ``PAIRS_AT_LAST_STRIP``
+(DR-28)
+A pair at lateness 6, a pair and a pair at the  ``pairs``, both builds
+last strip at lateness 7
+A pair in the last cycle of a window extending  ``pairs``, both builds
+an open cluster, a pair in the close cycle
+Pairs of the last crossing of an epoch sent     ``pairs``, both builds
+after the switch and of the first crossing of
+the new epoch on the same strips, a strip
+masked only in the new bank
+Pairs around a resync: accepted and discarded,  ``pairs``, both builds
+late, out of window and at the last strip
+Back-to-back pairs at cluster width 1 on one    ``pairs``, both builds, twice on different
+port while its head marker waits for the other  ports
+port, a close in the same cycles; ready must
+fall and no cluster is lost or reordered
+(DR-27)
 Hits of crossings before the first live one     ``lateness``
 Saturation with duplicate clusters              ``saturation``
 Crossing-counter wrap at the orbit length       ``orbit_wrap``
@@ -177,7 +247,9 @@ after reset
 Burst at the end of the window (no frame lost)  ``burst``
 Flood of one port past the deadline, recovery   ``flood``
 Hits at both edges of an intercept bin          ``bin_edge``
-Loss at Poisson mean 6 over 100,000 crossings   ``loss``, both builds
+Loss at Poisson mean 6 over 100,000 crossings   ``loss``, both builds, seeds 1 and 2
+Highest Poisson mean without loss in steps of   ``loss-occupancy``, small build, seed 1
+0.5 from 6
 Efficiency at 5% noise                          ``efficiency``
 Fit accuracy against NumPy                      every test with segments
 Epoch switch, drain, copy, refusal, posting     configuration unit test
@@ -203,6 +275,10 @@ one watchdog resync, recovery after it (DR-1)
 A crossing without a close by its deadline      ``watchdog_close``, both builds
 plus the margin, exactly one watchdog
 resync, recovery after it (DR-1)
+The frame of a crossing without a close sent    ``watchdog_close_late`` and
+before the resync, placed by the close check    ``watchdog_close_slot``, both builds
+and by the slot check, CANDIDATES clear on a
+crossing that would overflow
 A close marker dropped for bad parity, alone,   merge unit test, both builds
 on one port for two crossings four apart
 under traffic, and with its port idle past
@@ -211,6 +287,10 @@ A sweep dropped in one lane's read stage        voter unit test, both builds
 under a backlog, repeated within 800 cycles,
 crossing k + 128 voting from an empty cell
 (DR-26)
+Two sweeps issued in consecutive cycles and     voter unit test, both builds
+dropped in consecutive cycles in the modify
+stage, in one lane and in two lanes, both
+words swept again within the bound
 Calibration pulses after a delay, answered by   ``calibration``, both builds (delay 5 large, 0
 the front end, a second one while pending       small)
 Apply, resync in its drain, accepted apply      ``epoch_resync``, both builds
@@ -252,6 +332,11 @@ fields (DR-5)
 Two voted registers of one unit, two port       ``upsets`` and ``dr5_upsets``, both builds
 heads and two lane stage fields in one cycle
 (DR-21)
+Two sweeps dropped in consecutive cycles, in    ``sweep_upsets``, both builds
+one lane and in two lanes, no frame changed
+Upsets in every voted register of the I2C       ``i2c_upsets``, both builds
+target during register writes and reads at
+1 MHz
 A close marker dropped for bad parity, alone    ``marker_upsets``, both builds
 and two of one port four crossings apart
 A copy of the collector's close bank flipped    collector unit test, both builds
@@ -266,15 +351,17 @@ Measures
 Loss. The loss run draws a Poisson cluster count of mean 6 for every
 crossing, takes one cluster per layer from a track in half of the crossings
 with at least that many, and sends each cluster with an arrival jitter of 0 to
-6 crossings. Each port of the front-end model sends its released strips in
-deadline order. When a new cluster would make its port miss a deadline, even
+6 crossings. Each port of the front-end model sends its released clusters in
+deadline order, two adjacent strips of a cluster as one pair and a last odd
+strip alone. When a new cluster would make its port miss a deadline, even
 in that order, its release is moved earlier, down to the start of its
 crossing, so the jitter is bounded by the time the port's queue leaves it and
 the model keeps its own lateness contract. When no earlier release meets
 every deadline, the model also tries later releases inside the window. A
 cluster that no release can deliver in time is counted, and the model checks
-it against a bound that no sending order can beat: more strips due by its
-deadline than the port has cycles since their crossings began. Such a strip
+it against a bound that no sending order can beat: more transfers due by its
+deadline than the port has cycles since their crossings began. The run counts
+strips, not transfers, in every figure it reports. Such a strip
 is a bandwidth limit of the build, not a fault of the front-end model. Shadow
 writes of offsets, mask bytes
 and coefficient entries run over I2C at 1 MHz for the whole run, with the
@@ -292,9 +379,12 @@ The run fails on any of these:
 The run reports how many clusters the front-end model released earlier and
 by how many cycles in total.
 
-The Poisson mean comes from ``+loss_mean`` (6 unless given). ``make
-loss-occupancy`` runs the small build over 100,000 crossings at each mean in
-``LOSS_MEANS`` (5 and 5.25 unless given).
+The Poisson mean comes from ``+loss_mean`` (6 unless given). ``make loss``
+runs both builds with seeds 1 and 2. ``make loss-occupancy`` runs the small
+build with seed 1 over 100,000 crossings at each mean in ``LOSS_MEANS`` (6 to
+9 in steps of 0.5 unless given), in that order, stops at the first mean at
+which the run fails and reports the last mean at which it passed. Each mean
+draws its own traffic, so the figure holds for that seed only.
 
 Efficiency. A track that hits at least 6 of 8 layers (3 of 4 in the small
 build) counts as found when one segment of its crossing was fitted to at least
@@ -315,8 +405,9 @@ Upsets. The ``upsets`` test injects 2,000 single-bit upsets during random
 traffic, alternating between one copy of a voted register and one bit of an
 ECC-protected table word. The voted registers are visited in a shuffled
 order, so that each pass hits every register once, and a register takes
-copies a, b and c on its successive passes. The table upsets take the strip
-masks, offsets and coefficient sets of bank 0 and bank 1 in turn. The checker
+copies a, b and c on its successive passes. The table upsets take the
+even-strip and odd-strip mask tables, offsets and coefficient sets of bank 0
+and bank 1 in turn, and every table of each bank must take at least one. The checker
 bound to every ``msf_tmr_reg`` enters its register in the injector's list, and
 the test compares that list, with widths, against the voted-register tables
 of the design document, so a register missing from either side fails the run.
@@ -376,6 +467,30 @@ output is the register itself and as a force held to the next falling edge
 otherwise. Both entries must leave their ports with bad parity, and the merge
 must report two parity drops in one cycle.
 
+The ``sweep_upsets`` test drops two voter sweeps issued in consecutive
+cycles, 40 times, alternating between one lane and two lanes, while the
+``burst`` traffic runs. The bursts keep the voter busy long enough to build
+sweep credit, so sweeps follow each other in the idle cycles after them. The
+injector waits for the two low bits of ``u_voter.u_sweep_repeat`` (sweeps
+issued one and two cycles before) to be set, flips one modify-stage field of
+the chosen lane under the older sweep, and in the next cycle one under the
+younger sweep. The hook must report both modify stages valid, and each flip
+must count once in ``PIPE_PARITY_DROPS``. A dropped sweep changes no
+crossing, so the run log names none and every frame is compared bit for bit.
+The voter unit test makes the same two drops and also checks that both words
+are swept again in the lanes that dropped them, within the visit bound.
+
+The ``i2c_upsets`` test flips one copy of a voted register of the I2C target
+every 100 to 300 cycles while it writes two shadow offsets and ``CAL_DELAY`` at
+1 MHz and reads them back, with ``WATCHDOG`` from the current address, under
+hit traffic in every fourth crossing. A byte costs 3,240 cycles at 1 MHz, so
+the test keeps to these five transactions, about 84,000 cycles. The registers
+are taken in turn and each takes copies a, b and c on its successive upsets.
+Every byte read is compared with the testbench's own image and with the
+model, and every upset writes a ``V`` record, so ``VOTES_I2C`` and
+``VOTE_MISMATCHES`` must match the model exactly. The testbench also requires
+every register hit in all three copies and no I2C timeout.
+
 The ``marker_upsets`` test runs random traffic for 300 crossings and flips the
 parity bit of a close marker in a port queue while it waits behind the head.
 To hold the marker there, the test sends a cluster on each layer of the port
@@ -410,7 +525,11 @@ voter and the coefficient reads of the fitter use the bank of their own
 crossing. The frame header of each crossing must carry its epoch and an EPOCH
 flag exactly when its epoch differs from the previous crossing's. Fits of
 consecutive crossings overlap by ten cycles, so a coefficient read in the
-overlap passes with the bank of either crossing.
+overlap passes with the bank of either crossing. The concurrent assertions of
+the epoch proof run in the same checker (see Formal): no table, coefficient or
+banked register write enable targets a bank that a live crossing uses, the
+live bank is bit 0 of the epoch number, and a frame is sent only for a live
+crossing, with the epoch and flag of its start.
 
 Planted faults
 --------------
@@ -525,74 +644,177 @@ M10 in the collector stays waived with the argument in its row.
 Coverage
 --------
 
-``make coverage`` builds every unit testbench and both top-level testbenches a
-second time with Verilator line, branch and user coverage
-(``--coverage-line --coverage-user``) under ``build/coverage`` and repeats the
-runs of ``make test``: both unit seeds in both builds and every top-level run
-of ``TOP_CI_TESTS``. Each run writes its own data file.
-``scripts/coverage.py`` merges them with ``verilator_coverage``, adds up every
-point over its instances, both builds and all runs, and scores the files under
-``rtl/`` only. The testbench, the checkers and the reference model are not
-counted. The target fails when a run fails, a data file is missing, a cover
-point is never hit, or the total of lines or of branches is below 90%.
+Coverage is measured on the runs of ``make test`` themselves. ``make test
+COVERAGE=1`` builds every unit testbench and both top-level testbenches with
+Verilator line, branch and user coverage (``--coverage-line
+--coverage-user``, no toggle coverage) under ``build/coverage``, and runs
+them as ``make test`` does: both unit seeds in both builds and every
+top-level run of ``TOP_CI_TESTS`` in both builds. Each run writes its own data
+file and still has to pass. ``make coverage`` then only scores the data
+files, so you run the two in that order. ``.ci/run`` does so in place of a
+plain ``make test``, so every test of a landing runs once, from the coverage
+build. ``make test`` without ``COVERAGE=1`` still builds and runs the plain
+testbenches under ``build``. The loss, efficiency and planted-fault runs are
+not measured.
+
+``scripts/coverage.py`` reads every data file, adds up each point over its
+instances and runs, and scores the files under ``rtl/`` for the large build
+(its unit runs and top-level runs), the small build and both together. The
+testbench, the checkers and the reference model are not counted. The target
+fails when a data file is missing or older than its testbench, when lines or
+branches are below 90% in either build or in total, or when a cover point
+of the table below is not hit in a build that must reach it. It writes
+``build/coverage/report.txt``, every missed point of each build to
+``build/coverage/missed.txt`` and the annotated sources, with a ``%`` before
+each missed line, to ``build/coverage/annotated``.
 
 Verilator places line points on procedural statements and branch points on
 every arm of an ``if``, a ``case`` and a conditional operator, including those
 in continuous assignments. A source line counts as hit when every line point
-that spans it was reached. Code in a generate branch that neither build
-elaborates carries no point and is not counted. You can find every missed
-point in ``build/coverage/missed.txt`` and the annotated sources, with a
-``%`` before each missed line, in ``build/coverage/annotated``.
+that spans it was reached. Code in a generate branch that a build does not
+elaborate carries no point in that build.
 
 Exclusions are kept in ``dv/coverage/exclusions.tsv``, one line or range of
 lines per row with the text of its first line and a written reason. A row
 whose text has moved or that holds no point fails the target. Only constant
 functions, which run at elaboration and never in a simulated cycle, are
-excluded today.
+excluded.
 
-The test plan above names no cover points. Its cases are directed tests that
-pass or fail, and none of them counts whether its corner was reached. The
-checkers contain three ``cover property`` statements, whose hit counts the
-target reports, and the testbench has no covergroup.
+Cover points
+~~~~~~~~~~~~
 
-The last measurement did not run in full. It ran every unit seed of both builds
-except seed 1 of the large merge unit test, which failed in its coverage build
-(see the README's known issues), and all 30 top-level runs of the small build.
-The large-build top-level testbench was not built with coverage, so none of
-its 29 runs took part. The figures below are from those runs (``make
-coverage``, run target by target).
+The corner cases of the test plan are counted by ``cover property``
+statements in ``dv/checkers/msf_cover_checker.sv``, bound into the units
+named below, and ``scripts/coverage.py`` takes the list from this table. A
+point is keyed by its label, and its hits are summed over every instance
+(every lane or port). The voter, configuration and fast-command unit
+testbenches bind the same file, so their runs count as well.
 
-=========================  ===================  ===================  =====================================
-File                       Lines                Branches             Missed logic
-=========================  ===================  ===================  =====================================
-``msf_config.v``           153 of 153           53 of 54             offset address past the build's
-                                                                     layers or slopes
-``msf_counters.v``         5 of 5               3 of 4               counter saturation
-``msf_framer.v``           51 of 51             47 of 48             cluster arriving as its status slot
-                                                                     starts
-``msf_i2c_target.v``       48 of 48             31 of 32             sample edge after the acknowledge
-                                                                     bit count
-``msf_intake_port.v``      47 of 47             31 of 32             more closed clusters in a cycle than
-                                                                     queue writes
-``msf_voter.v``            39 of 39             22 of 24             sweep credit at its limit, unused
-                                                                     lane of a count group
-``msf_watchdog.v``         16 of 18             7 of 8               lag clamped at zero and at its
-                                                                     maximum
-Other 23 files             484 of 484           328 of 328
-Total                      843 of 845 (99.8%)   522 of 530 (98.5%)
-=========================  ===================  ===================  =====================================
+A point of this table that no test reaches yet is listed, by build, in
+``dv/coverage/known_missed.tsv`` with its reason and in the README's known
+issues. ``make coverage`` reports it and does not fail on it, in the same way
+that a known failing test runs without failing ``make test``. A listed point
+that is hit is reported, so that its row can leave. Every other point must be
+hit in each build its row names.
 
-Ten points were excluded in that measurement, all in constant functions of
-``msf_crc16.v``, ``msf_secded.vh`` and ``msf_rank_engine.v``. The function of
-``msf_secded.vh`` has since been removed as unused, and so has its row. The three cover properties were
-all hit: ``vote_stall`` 5,847 times and an offer with its close 14,111 times
-in ``msf_voter_checker``, and a stalled hit port 248 times in
-``msf_top_checker``.
+====================================  ======  =================================================
+Cover point                           Builds  Case
+====================================  ======  =================================================
+``c_forward_one``                     both    a vote on a cell voted by the operation just
+                                              ahead in its lane, taking the word forwarded from
+                                              the write stage
+``c_forward_two``                     both    the same at distance two, from the held word
+``c_sweep_vote_word``                 both    a sweep and a vote on one word at distance one or
+                                              two, in either order
+``c_lateness_6_accepted``             both    a hit accepted at lateness 6
+``c_lateness_7_dropped``              both    a hit dropped as late at lateness 7
+``c_lateness_6_and_7_one_crossing``   both    both of the above on one port in one crossing
+``c_out_of_window``                   both    a hit dropped as out of window
+``c_apply_six_in_flight``             both    an epoch switch after which clusters of each of the
+                                              six crossings before it are still voted in the old
+                                              bank
+``c_apply_refused_drain``             both    an apply refused and flagged in the drain
+``c_apply_refused_copy``              both    an apply refused and flagged in the bank copy
+``c_count_saturates``                 both    a duplicate cluster on one layer taking a cell
+                                              count to 7
+``c_saturated_mask_kept``             both    a duplicate cluster voting into a full count,
+                                              leaving count and layer mask unchanged
+``c_orbit_wrap``                      both    the BCID wrapping at the configured orbit length
+``c_orbit_wrap_shortest``             both    the same at the shortest length, 16
+``c_orbit_wrap_longest``              both    the same at the longest length, 4095
+``c_fcmd_bcr``                        both    a crossing reset accepted
+``c_fcmd_orbit``                      both    an orbit mark accepted
+``c_fcmd_apply``                      both    an apply accepted by the decoder
+``c_fcmd_cal``                        both    a calibration pulse accepted
+``c_fcmd_resync``                     both    a resync accepted
+``c_fcmd_corrected``                  both    a command accepted with a corrected single error
+``c_fcmd_double_dropped``             both    a command dropped for a double error
+``c_fcmd_second_dropped``             both    a second command in one crossing dropped
+``c_resync_drain``                    both    a resync in the drain of an epoch switch
+``c_resync_mid_traffic``              both    a command resync while a port queue holds entries
+``c_watchdog_close_check``            both    a watchdog resync from the close check
+``c_watchdog_slot_check``             both    a watchdog resync from the frame-slot check alone
+``c_scrub_mask_single``               both    the scrub correcting a strip-mask word
+``c_scrub_mask_double``               both    the scrub finding a double error in a strip-mask
+                                              word
+``c_scrub_offset_single``             both    the same for an offset
+``c_scrub_offset_double``             both
+``c_scrub_coef_single``               both    the same for a coefficient set
+``c_scrub_coef_double``               both
+``c_offset_read_corrected``           both    a vote reading an offset with a single error
+``c_forced_close``                    both    a forced close
+``c_queue_drop``                      both    a cluster dropped at a forced close
+``c_hitbuf_overflow``                 both    a hit-buffer overflow
+``c_votes_timer``                     both    a corrected voted register counted in each unit
+                                              counter, ``VOTES_TIMER`` to ``VOTES_COUNTERS``
+``c_votes_intake``                    both
+``c_votes_merge``                     both
+``c_votes_voter``                     both
+``c_votes_collector``                 both
+``c_votes_fitter``                    both
+``c_votes_framer``                    both
+``c_votes_config``                    both
+``c_votes_fcmd``                      both
+``c_votes_i2c``                       both
+``c_votes_counters``                  both
+====================================  ======  =================================================
+
+The ``upsets`` test checks that every voted register is corrected, so one
+point per unit counter stands for all of its registers. The points in the
+voter lanes, intake ports, configuration unit, watchdog and timer name
+internal signals of those modules and must follow them when the modules
+change. The top-level points read only the counter increments, the merge
+output and the configuration's crossing tables.
+
+Results
+~~~~~~~
+
+The target has not yet passed. Its first full attempt, on this revision with
+``JOBS=4`` on an 8-core machine shared with other builds (load average 30 to
+58), did not finish by the end of the session. The measured times are below.
+
+==============================================  ==================================
+Step                                            Time
+==============================================  ==================================
+Small top-level testbench, coverage, ``-O0``,   310 s (Verilator 126 s, C++ 177 s)
+load average rising from 1 to 17
+Both top-level testbenches at once, load        Verilator about 15 min, then C++
+average 30 to 58                                1,095 s (large) and 1,112 s (small)
+The same C++ at ``-O1``                         not finished after 25 min
+Voter unit testbench, coverage, ``-O1``,        944 s and 954 s
+load average about 35
+Top-level runs, 24 at a time, load average      51 of 64 passed in 26 min, 5 to
+43 to 58                                        45 s of processor time each
+==============================================  ==================================
+
+When the session ended, 51 of the 64 top-level runs had finished and passed
+(the 13 missing are ``epoch_double``, ``epoch_partial``, ``epoch_rewrite``,
+``regs``, ``reset_alone`` and ``reset_ports`` of both builds and ``loss`` of
+the large build), and of the unit runs only the voter's four, because the
+other unit testbenches were still compiling. Scored over those 55 data files
+by ``scripts/coverage.py`` (with the constant-function rows, which need
+every file, left out), the figures are as follows. They are not a result of
+``make coverage``, which fails for the missing data.
+
+==================  ======================  ======================
+Build               Lines                   Branches
+==================  ======================  ======================
+Large               706 of 811 (87.05%)     463 of 520 (89.04%)
+Small               739 of 811 (91.12%)     480 of 520 (92.31%)
+Both builds         747 of 811 (92.11%)     484 of 520 (93.08%)
+==================  ======================  ======================
+
+Every cover point of the table was hit in both builds by those runs except
+``c_apply_six_in_flight``, ``c_apply_refused_copy``, the three
+``c_scrub_*_double`` points and ``c_hitbuf_overflow``, which none of them
+reached in either build. ``epoch_double`` should reach the refused apply in
+the copy, and the configuration unit test the double errors, but they did
+not run. No finished run reached the other two.
 
 Formal
 ------
 
-``make formal`` proves three of the block's invariants with SymbiYosys at
+``make formal`` proves four of the block's invariants with SymbiYosys at
 small sizes. Each proof is a wrapper in ``dv/formal`` that instantiates RTL
 units unchanged, drives their inputs freely inside the contract of the unit
 that feeds them, and checks immediate assertions. Yosys reads the sources with
@@ -601,23 +823,32 @@ its built-in slang front end. ``scripts/formal.py`` runs every task of every
 the run time of each. A proof that fails, errors or stays undecided fails
 the target, and ``.ci/run`` runs it.
 
-==============  ================================  ==========================  ===========
-Proof           Units and parameters              Result                      Time
-==============  ================================  ==========================  ===========
-``tmr``         ``msf_tmr_reg``, widths 1, 8      unbounded, 2-induction      1 to 2 s
-                and 13
-``framer``      ``msf_timer`` and ``msf_framer``  bounded, 28 cycles          55 s
-                of the small build
-``voter``       ``msf_voter`` with 4 slopes,      bounded, 16 cycles from     21 to 27 s,
-                8 bins, 2 layers, 32 strips       reset, one task per lane,
-                                                  and 5 cycles from a free
-                                                  state after initialization
-                                                  (lane 0)                    24 s
-==============  ================================  ==========================  ===========
+==========  ==========================  =====================  ===========  =============================
+Proof       Units and parameters        Result                 Time         Left out
+==========  ==========================  =====================  ===========  =============================
+``tmr``     ``msf_tmr_reg``, widths     unbounded,             2 s          two upset copies
+            1, 8 and 13                 2-induction
+``framer``  ``msf_timer`` and           unbounded,             23 s         the CRC value, fit results
+            ``msf_framer`` of the       4-induction                         outside the fitter budget
+            small build
+``epoch``   ``msf_timer``,              unbounded,             62 s         datapath table reads, scrub
+            ``msf_fcmd``,               4-induction                         write-backs, the I2C target,
+            ``msf_config`` (4 layers,                                       upsets
+            128 strips, 2 ports,
+            4 slopes) and
+            ``msf_framer``
+``voter``   ``msf_voter`` with 4        bounded, 16 cycles     30 to 37 s,  resync, offset decoding, the
+            slopes, 8 bins, 2 layers,   from reset (tasks      48 s and     tag lifetime, the sweep
+            32 strips                   ``lane0`` to           56 s         pacing
+                                        ``lane3``), 5 cycles
+                                        from a free state
+                                        (``start0``,
+                                        ``saturate0``)
+==========  ==========================  =====================  ===========  =============================
 
-Times are wall-clock seconds per task as printed by ``make formal`` with
-``JOBS=2`` on a shared machine. The whole target took 98 s, and 196 s in an
-earlier run beside a Verilator build.
+Times are wall-clock seconds per task as printed by ``make formal JOBS=2``
+on a shared machine. The whole target took 182 s at a load average of about
+40 on its 8 cores, and its tasks used 109 s of CPU time in all.
 
 Voting. From any state in which two of the three copies agree, and with any
 input, every copy holds the next value one cycle later: the reset value in
@@ -627,27 +858,83 @@ differ. The start state is free, so the proof covers one step from every such
 state, and 2-induction extends it to every later cycle.
 
 One frame per crossing. The timer and the framer start from a free state in
-which only the timer's phase is in range and its copies agree. The fast
-commands act only in phase 8, fit results arrive inside the fitter's
-budget, and the fit buffer starts empty, as after a reset or a resync. The proof checks, for every trace of 28 cycles:
+which only the timer's phase is in range and its copies agree, and the
+framer's copies of the initialization state and the resync equal their
+sources. The fast commands act only in phase 8, the resync announced in
+phase 7 as the decoder does, fit results arrive inside the fitter's
+budget, and the fit buffer starts empty, as after a reset or a resync. In
+every state reached from such a start the proof checks that:
 
 * the phase counts 0 to 8, ``xing_start`` is high exactly in phase 0 and the
   sequence number steps once per crossing;
 * the frame register holds in phase 8 the frame assembled in phase 7;
-* every slot whose frame was built inside the trace carries nine alignment
+* every slot whose frame was built after the start carries nine alignment
   words, or the words 0 to 7 of that frame, with the header in phase 0, and
   in phase 8 the CRC of that frame;
-* the slots that follow a reset or a resync are alignment slots, as far as the
-  bound reaches;
+* the 78 slots after a reset and the 14 slots after a resync are alignment
+  slots;
 * the frame built for a crossing carries the segment count of the last fit
   result of that crossing, and zero when none arrived.
 
-The CRC in phase 8 is compared with a second copy of ``msf_crc16`` on the
-frame register, because a solver cannot show two CRC networks of different
-structure equal in reasonable time. The CRC value itself is checked by the
-receiver model and by ``a_frame_crc`` in every top-level test. The full
-alignment sequence after reset (78 slots) and the first live slot after a
-resync lie beyond the bound.
+The crossing whose segment count is followed is chosen by the solver and
+followed again each time it starts. Seventeen helper invariants are proved
+with these checks, so that 4-induction closes: the frame register equals the
+frame last built, the words of a data slot equal the frame register and the
+CRC register, the framer's alignment count and flag equal the slots predicted
+by the wrapper, and every stored fit result belongs to a crossing 11 to 13
+crossings old whose frame is still to be built. The CRC in phase 8 is
+compared with a second copy of ``msf_crc16`` on the frame register, because
+a solver cannot show two CRC networks of different structure equal in
+reasonable time. The CRC value itself is checked by the receiver model and
+by ``a_frame_crc`` in every top-level test.
+
+Configuration epochs. The timer, the fast-command decoder, the configuration
+unit and the framer are connected as in ``msf_top``. Reset is asserted in the
+first cycle and is free afterwards. Any codeword can arrive at the decoder in
+any cycle, so applies, applies refused during a drain or a copy, resyncs and
+crossing resets arrive as the decoder passes them on. A watchdog resync can
+act in any phase 8. The register port of the configuration unit takes a free
+read or write request in every cycle, which includes every sequence the I2C
+target can send, and the datapath's table reads and the framer's event and
+fit inputs are free. A crossing n is live from its phase 0 until its frame
+has left at the end of crossing n + 14, unless a reset or a resync discarded
+it.
+The proof checks in every reachable state that:
+
+* every crossing is recorded at its phase 0 with the live bank, the epoch
+  number and the epoch-start flag, and its crossing table entry keeps them
+  until the entry is reused 16 crossings later;
+* the live bank is bit 0 of the epoch number, so the bank of every crossing is
+  the bank of its epoch;
+* a crossing either keeps the epoch of the crossing before, without the EPOCH
+  flag, or opens the next epoch with it;
+* no write reaches a bank that a live crossing uses: strip mask and offset
+  writes, coefficient commits, the bank copy of every table and register, and
+  the coefficient initialization. The banked registers of such a bank are
+  also checked unchanged by value;
+* every frame header sent belongs to a live crossing and carries the epoch
+  number and EPOCH flag recorded at its start.
+
+The bank copy writes the freed bank, so the fourth check means that no
+crossing of the old epoch reads a bank while it is copied into, and that the
+copy starts only after the frame of the last old-bank crossing has left, or
+after a resync has discarded it. The check allows a shadow write committed
+in phase 8 of crossing S - 1, which belongs to the new epoch (Epoch switch in
+the interface specification), because crossing S starts with the new bank
+one cycle later. Twenty-one helper invariants are proved with these checks.
+The main one states that a live crossing recorded in the other bank than the
+live one exists only during a drain, and only while ``9 age + phase +
+drain_left`` is at least 134, where age counts the crossings since its start,
+so it leaves before the drain ends. Others tie the decoder's actions and the epoch-start flag to their
+phases, keep a posted write on a shadow address, and tie the framer's
+alignment count and its frame register to the crossing records.
+
+The proof leaves out the datapath units that read the tables. That each of
+them reads the bank of its crossing's entry is checked in simulation by the
+epoch checker: the strip mask read of every accepted hit, the bank of every
+cluster entering the voter and every coefficient read of the fitter. The
+scrub write-backs are left out because they rewrite a word with its own
+corrected value, and no upsets are injected.
 
 Hough cell. The voter runs through a reset and an initialization of 8 cycles
 (instead of 64 crossings, which clears the same 8 words), then takes
@@ -665,26 +952,36 @@ proof.
 
 The bound of 16 cycles leaves 5 cluster cycles after initialization whose
 reads fall inside it, enough for votes on one cell at distances one to three
-and votes of two crossings on one word, but not for a count to saturate or
-for a sweep before a vote, because the sweep credit starts at zero after
-initialization. A fifth task (``start0``) therefore starts lane 0 after
-initialization from a free state: every RAM word, the sweep credit and
-address and the voted registers are free, the lane pipeline is empty and no
-cell holds a live vote of the watched crossing. Its bound of 5 cycles covers
-a sweep followed by votes on its word at distances one and two. The solver
-time grows about threefold per cycle past these depths. The proof fixes the
-offsets (-48 to 80 eighth-strips by item) and the first live crossing (64),
-runs without resync, and leaves the intercept arithmetic, the offset decoding
-and saturation to simulation.
+and votes of two crossings on one word. The sweep credit starts at zero after
+initialization, so ``start0`` starts lane 0 after initialization from a free
+state: every RAM word, the sweep credit and address and the voted registers
+are free, the copies of the lane groups equal the central controls, the lane
+pipeline is empty and no cell holds a live vote of the watched crossing. Its bound of 5 cycles covers a sweep followed by votes on
+its word at distances one and two. ``saturate0`` starts in the same way, but
+lets the watched cell hold any mask and count of its crossing, which must
+then be open, and starts the reference from that cell, so votes at counts 6
+and 7 and the saturation are inside its bound. The solver time grows about
+threefold per cycle past these depths. The proof fixes the offsets (-48 to
+80 eighth-strips by item) and the first live crossing (64), runs without
+resync, and leaves the intercept arithmetic and the offset decoding to
+simulation.
 
-The no-mixing invariant for configuration epochs has no formal proof. It is
-checked by the epoch checker in every top-level test.
+The cell proof is not unbounded and does not reach a tag lifetime. A cell's
+tag comes back after 128 crossings (1,152 cycles), and neither the tag width
+nor the sweep period is a parameter of the RTL, so a bound that covers it
+cannot be reached. An unbounded proof would need an environment that paces
+the close stream by the crossing schedule, because the sweep judges staleness
+against the closes, and an invariant that every word is swept within the tag
+lifetime. Under the merge contract alone closes can arrive every cycle, and a
+crossing 128 crossings later could then vote before its cell was swept.
 
 The properties also run as concurrent assertions in Verilator, listed
-below. Three have no concurrent form: the framer's checks that the frame
+below. These have no concurrent form: the framer's check that the frame
 register holds the frame assembled in phase 7 and that the slots after a
-resync are alignment slots, and the cell proof's check of the written cell,
-which follows from the read and the vote.
+resync are alignment slots, the cell proof's check of the written cell, which
+follows from the read and the vote, the epoch proof's check of the banked
+registers by value, because the testbench deposits configuration bytes
+directly, and the helper invariants of the induction.
 
 ==============  ====================================  ==================================
 Proof           Checker and assertions                Run in
@@ -698,27 +995,73 @@ Proof           Checker and assertions                Run in
                 ``a_init_align``, ``a_align_slot``,
                 ``a_frame_crc``, ``a_frame_fit``,
                 ``a_missing_empty``
-``voter``       ``msf_voter_cell_checker``:           voter unit test, both builds
-                ``a_vote_reaches_cell``,
-                ``a_no_other_vote``, ``a_cell_read``
+``epoch``       ``msf_epoch_checker``:                every top-level test, run so
+                ``a_entry_kept``, ``a_bank_epoch``,   far in the runs below
+                ``a_epoch_step``,
+                ``a_live_bank_written``,
+                ``a_header_live``,
+                ``a_header_epoch``
+``voter``       ``msf_voter_cell_checker``:           voter unit test, both builds,
+                ``a_vote_reaches_cell``,              and every top-level test, run
+                ``a_no_other_vote``, ``a_cell_read``  so far in the runs below
 ==============  ====================================  ==================================
 
-The cell checker computes each vote's bin from the lane's decoded offset
-with its own arithmetic and keeps every cell of its lane. It treats a cell
-not voted for 64 crossings as belonging to a new crossing. After a resync or
-a parity failure it stops checking the cells of the crossings in progress,
-because the votes dropped then are not in the cells, and checks later
-crossings from empty cells. It is listed only in the voter unit testbench's
-file list, so the top-level tests do not run it.
+``a_live_bank_written`` checks the write enables of the tables, the
+coefficient RAM port and the banked registers, so a testbench deposit is not
+a write. The cell checker computes each vote's bin from the lane's decoded
+offset with its own arithmetic and keeps every cell of its lane. It treats a
+cell not voted for 64 crossings as belonging to a new crossing. After a
+resync or a parity failure it stops checking the cells of the crossings in
+progress, because the votes dropped then are not in the cells, and checks
+later crossings from empty cells.
 
-The framer assertions above were run in every top-level test of ``make
-test`` in both builds, all passing. The known failing large-build
-``dr5_upsets`` was not run with them. The cell checker was run in the voter
-unit test of both builds, seeds 1 and 2.
+The cell checker and the new epoch assertions are listed in the top-level
+testbench's file list (``dv/tb/tb_files.f``), so every top-level test runs
+them. These runs passed with them, frames and all, built with
+``SIM_OPT=-O0``: ``top-small-random-1``, ``top-small-resync-1``,
+``top-small-upsets-1``, ``top-small-epoch-1``, ``top-small-epoch_resync-1``,
+``top-large-random-1``, ``top-large-accumulator_upsets-1`` and
+``top-large-epoch-1``. They have not run in the rest of ``make test``.
+
+The cell checker costs some simulation time. Each small-build run below was
+made twice with and twice without it, from the same configuration and seed,
+on a loaded machine. The times are the wall-clock times that Verilator
+reports, so the checker adds roughly 5 to 30 percent.
+
+========================  ===============  ==================
+Run                       With checker     Without checker
+========================  ===============  ==================
+``small-random-1``        4.8 s, 5.3 s     4.5 s, 4.9 s
+``small-resync-1``        4.4 s, 4.3 s     3.3 s, 3.8 s
+``small-upsets-1``        15.2 s, 15.7 s   14.3 s, 13.1 s
+========================  ===============  ==================
 
 Each proof and the cell checker were also run once against a planted fault
 in a copy of the RTL, and each failed as it should: the voted register
 writing back copy a instead of the vote (``tmr``), the framer taking the
 segment count from the wrong fit entry (``framer``), and the voter lane
 without forwarding from the held word (``voter`` and the cell checker in the
-small-build voter unit test).
+small-build voter unit test). The proofs changed or added since were run
+once against a planted fault in the same way:
+
+* ``saturate0``, with the count wrapping from 7 to 0 instead of saturating
+  (``new_count`` in ``msf_voter_lane.v``), failed at step 3 on the written
+  cell;
+* ``framer``, with the segment count taken from the wrong fit entry
+  (``fit_count_mem[build_fit ^ 2'd1]``), failed its induction on the
+  segment-count check, and a bounded run of the same wrapper found the
+  counterexample at step 27;
+* ``epoch``, with the bank select of register accesses inverted, so that
+  shadow writes reach the live bank (``addr_bank`` in ``msf_config.v``),
+  failed its induction on the banked registers of the bank in use;
+* ``epoch``, with the drain one crossing short (``DRAIN_CYCLES`` of 13
+  crossings), failed its induction on the helper invariant that ties the
+  old-bank crossings to the drain count.
+
+Every epoch event waits for the 64 crossings of initialization, which is
+beyond a bounded search of this design in reasonable time. The
+counterexamples of the epoch proof were therefore searched on copies with
+``MSF_INIT_XINGS`` set to 4, on which the unchanged RTL passes the proof. With
+the inverted bank select a shadow write reached bank 0 while live crossings
+used it, at step 38. With the short drain the drain count fell below the
+bound of the helper invariant in the first cycle of the drain, at step 55.

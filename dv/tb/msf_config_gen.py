@@ -31,6 +31,8 @@ TESTS = (
     "watchdog_burst",
     "watchdog_stall",
     "watchdog_close",
+    "watchdog_close_late",
+    "watchdog_close_slot",
     "calibration",
     "epoch_resync",
     "regs",
@@ -43,6 +45,9 @@ TESTS = (
     "accumulator_upsets",
     "dr5_upsets",
     "marker_upsets",
+    "sweep_upsets",
+    "i2c_upsets",
+    "pairs",
 )
 
 # Bank layout offsets
@@ -68,19 +73,24 @@ SHORT_ORBIT = 16
 
 # Global registers of the command tests, per build where they differ
 COMMAND_GLOBALS = {
-    "fcmd": {CAL_DELAY: 3},
+    "fcmd": {CAL_DELAY: 3, ORBIT_LENGTH: 4095, BCR_VALUE: 4092},
     "bcr_move": {BCR_VALUE: 100},
     "orbit": {ORBIT_LENGTH: 40, BCR_VALUE: {"large": 39, "small": 45}},
     "resync": {CAL_DELAY: 6},
     "watchdog_burst": {WATCHDOG: 1},
     "watchdog_stall": {WATCHDOG: 2},
     "watchdog_close": {WATCHDOG: 2},
+    "watchdog_close_late": {WATCHDOG: 4},
+    "watchdog_close_slot": {WATCHDOG: 8},
     "calibration": {CAL_DELAY: {"large": 5, "small": 0}},
 }
 
 # Tests that start with the shadow bank equal to the live bank
 BOTH_BANKS = ("epoch", "fcmd", "epoch_resync", "regs", "reset_alone", "reset_ports", "epoch_double",
-              "epoch_partial", "epoch_rewrite")
+              "epoch_partial", "epoch_rewrite", "i2c_upsets", "pairs")
+
+# Strips that the pair test masks on every layer, one odd and one even
+PAIR_MASKED = (41, 52)
 
 SLOPE_LIMIT = 8  # 1/8 strips per z unit at 45 degrees
 PITCH_Z = 32
@@ -172,6 +182,13 @@ def generate(build, test, seed):
         for layer in range(layers):
             for _ in range(2):
                 strip = rng.randrange(params["strips"])
+                address = MASK_BASE + MASK_STRIDE * layer + strip // 8
+                bank[address] = bank.get(address, 0) | 1 << (strip % 8)
+
+    # Mask an odd and an even strip of every layer in the pair test
+    if test == "pairs":
+        for layer in range(layers):
+            for strip in PAIR_MASKED:
                 address = MASK_BASE + MASK_STRIDE * layer + strip // 8
                 bank[address] = bank.get(address, 0) | 1 << (strip % 8)
 

@@ -425,7 +425,7 @@ module msf_upset #(
   localparam int BinW = $clog2(NUM_BINS);
   localparam int VoterGroups = (NUM_SLOPES + 7) / 8;
   localparam int VoterGroupsW = 7 * VoterGroups;
-  localparam int MaskWords = 2 * NUM_LAYERS * NUM_STRIPS / 32;
+  localparam int MaskWords = 2 * NUM_LAYERS * NUM_STRIPS / 64;
   localparam int OffsetWords = 2 * NUM_LAYERS * NUM_SLOPES;
   localparam int CoefWords = 2 * (1 << NUM_LAYERS);
   localparam int MaskCodeW = 32 + 7;
@@ -455,14 +455,17 @@ module msf_upset #(
   localparam int CntEccCorrected = 10;
   localparam int CntEccUncorrectable = 11;
   localparam int CntVotesFirst = 20;
+  localparam int CntVotesI2c = 29;
   localparam int CntVotesLast = 30;
   localparam int NumCounters = 32;
 
   typedef enum int {
-    TableMask,
+    TableMaskEven,
+    TableMaskOdd,
     TableOffset,
     TableCoef
   } table_t;
+  localparam int NumTables = 4;
 
   // Voted register of the design document's tables
   typedef struct {
@@ -480,7 +483,7 @@ module msf_upset #(
   int votes_expected[NumCounters];
   int table_injected = 0;
   int table_skipped = 0;
-  int table_hits[3][2];
+  int table_hits[NumTables][2];
   int cells_injected = 0;
   int cells_owned = 0;
   int entries_injected = 0;
@@ -509,6 +512,14 @@ module msf_upset #(
   int stage_pairs = 0;
   logic head_value_0;
   logic head_value_1;
+
+  // Sweeps dropped in consecutive cycles, in one lane and in two
+  int sweep_doubles[2] = '{0, 0};
+  int sweep_doubles_missed = 0;
+
+  // Voted registers of the I2C target, flipped while registers are accessed
+  bit i2c_stop = 0;
+  int i2c_members[$];
 
   // Close markers dropped for bad parity
   int marker_xing[$];
@@ -696,7 +707,7 @@ module msf_upset #(
     add_voted("u_coef", "u_init", Large ? 10 : 6);
     add_voted("u_coef", "u_copy", Large ? 27 : 15);
     add_voted("u_coef", "u_scrub", Large ? 29 : 17);
-    add_voted("gen_counter", "u_count", 16, NumCounters);
+    add_voted("gen_counter", "u_count", 16, `MSF_NUM_COUNTERS);
 
     // I2C target
     add_voted("u_i2c_target", "u_strap", 8);
@@ -716,7 +727,8 @@ module msf_upset #(
     add_voted("u_intake_port", "u_hit_capture", 16, ports);
     add_voted("u_intake_port", "u_hit_request", 9, ports);
     add_voted("u_intake_port", "u_hit_build", 9, ports);
-    add_voted("gen_layer", "u_open", 15 + 2 * StripW, 2 * ports);
+    add_voted("gen_layer", "u_open", 16 + 2 * StripW, 2 * ports);
+    add_voted("u_intake_port", "u_write_count", 3, ports);
     add_voted("u_intake_port", "u_ready", 1, ports);
     add_voted("u_queue", "u_wr_ptr", 5, ports);
     add_voted("u_queue", "u_rd_ptr", 5, ports);
@@ -1002,10 +1014,8 @@ module msf_upset #(
   // table when w is odd and of the even-strip table otherwise.
   function automatic logic [255:0] table_word(table_t which, int word);
     case (which)
-      TableMask: begin
-        if (word % 2 == 1) return 256'(tb_top.dut.u_config.u_tables.mask_odd_mem[word/2]);
-        return 256'(tb_top.dut.u_config.u_tables.mask_even_mem[word/2]);
-      end
+      TableMaskEven: return 256'(tb_top.dut.u_config.u_tables.mask_even_mem[word]);
+      TableMaskOdd: return 256'(tb_top.dut.u_config.u_tables.mask_odd_mem[word]);
       TableOffset: return 256'(tb_top.dut.u_config.u_tables.offset_mem[word]);
       default: return 256'(tb_top.dut.u_config.u_coef.u_coef_ram.mem[word]);
     endcase
@@ -1013,8 +1023,9 @@ module msf_upset #(
 
   // Flip one bit of a word of one table and bank whose earlier upset has been scrubbed
   task automatic upset_table(int coef_ram, table_t which, int bank, output bit done);
-    int words = (which == TableMask) ? MaskWords : (which == TableOffset) ? OffsetWords : CoefWords;
-    int code_w = (which == TableMask) ? MaskCodeW : (which == TableOffset) ? OffsetCodeW : CoefCodeW;
+    bit mask_table = which inside {TableMaskEven, TableMaskOdd};
+    int words = mask_table ? MaskWords : (which == TableOffset) ? OffsetWords : CoefWords;
+    int code_w = mask_table ? MaskCodeW : (which == TableOffset) ? OffsetCodeW : CoefCodeW;
     int word = bank * (words / 2) + $urandom % (words / 2);
     int code_bit = $urandom % code_w;
     done = 0;
@@ -1025,15 +1036,15 @@ module msf_upset #(
     done = 1;
 
     case (which)
-      TableMask: begin
+      TableMaskEven: begin
         clean_word[int'(which)*TableKey+word] = table_word(which, word);
-        if (word % 2 == 1) begin
-          tb_top.dut.u_config.u_tables.mask_odd_mem[word/2][code_bit] =
-              ~tb_top.dut.u_config.u_tables.mask_odd_mem[word/2][code_bit];
-        end else begin
-          tb_top.dut.u_config.u_tables.mask_even_mem[word/2][code_bit] =
-              ~tb_top.dut.u_config.u_tables.mask_even_mem[word/2][code_bit];
-        end
+        tb_top.dut.u_config.u_tables.mask_even_mem[word][code_bit] =
+            ~tb_top.dut.u_config.u_tables.mask_even_mem[word][code_bit];
+      end
+      TableMaskOdd: begin
+        clean_word[int'(which)*TableKey+word] = table_word(which, word);
+        tb_top.dut.u_config.u_tables.mask_odd_mem[word][code_bit] =
+            ~tb_top.dut.u_config.u_tables.mask_odd_mem[word][code_bit];
       end
       TableOffset: begin
         clean_word[int'(which)*TableKey+word] = table_word(which, word);
@@ -1494,6 +1505,107 @@ module msf_upset #(
     if (pairs_apart == 0) problem("no two markers of one port four crossings apart were dropped");
   endtask
 
+  // Drop two sweeps issued in consecutive cycles, in consecutive cycles, in one voter lane or in
+  // two. The sweep repeat report marks the sweeps issued one and two cycles before, so when both
+  // are marked the older sweep is in the modify stage, and the younger one follows it there one
+  // cycle later. Each flip takes a modify-stage field and must count once, and no crossing is
+  // named because a dropped sweep changes no frame.
+  task automatic upset_sweeps(bit two_lanes, int tries);
+    string lane_names[2] = '{"one lane", "two lanes"};
+    int lane[2];
+    int field;
+    int cycle;
+    lane[0] = $urandom % NUM_SLOPES;
+    lane[1] = two_lanes ? (lane[0] + 1 + $urandom % (NUM_SLOPES - 1)) % NUM_SLOPES : lane[0];
+    if (msf_upset_pkg::lane_path.size() != NUM_SLOPES) begin
+      problem($sformatf("%0d voter lanes found, %0d expected", msf_upset_pkg::lane_path.size(),
+                        NUM_SLOPES));
+      return;
+    end
+
+    // Wait for two sweeps in a row
+    for (int attempt = 0; attempt < tries; attempt++) begin
+      @(posedge clk);
+      #1;
+      if (tb_top.dut.u_voter.u_sweep_repeat.q[1:0] != 2'b11) continue;
+      cycle = int'(cycle_count);
+
+      // Flip the older sweep now and the younger one in the next cycle
+      for (int drop = 0; drop < 2; drop++) begin
+        if (drop == 1) begin
+          @(posedge clk);
+          #1;
+        end
+        field = 6 + $urandom % 8;
+        msf_upset_pkg::pending_lane_field[0] = field;
+        msf_upset_pkg::pending_lane_bit[0] = $urandom % 64;
+        msf_upset_pkg::pending_lane[0] = lane[drop];
+        @(negedge clk);
+        #1;
+        if (msf_upset_pkg::pending_lane[0] != -1) begin
+          msf_upset_pkg::pending_lane[0] = -1;
+          problem("lane stage upset not taken by its hook");
+          return;
+        end
+        stages_injected++;
+        $fdisplay(log_fd, "Y %0d", CntPipeParity);
+        if (msf_upset_pkg::lane_stage[0] != 1 || msf_upset_pkg::lane_stage_valid[0] !== 1'b1) begin
+          problem($sformatf("cycle %0d lane %0d field %0d: modify stage held no sweep", cycle + drop,
+                            lane[drop], field));
+        end
+      end
+      sweep_doubles[two_lanes]++;
+      $display("upset: cycle %0d sweeps dropped in consecutive cycles in %s, lanes %0d and %0d",
+               cycle, lane_names[two_lanes], lane[0], lane[1]);
+      return;
+    end
+    sweep_doubles_missed++;
+  endtask
+
+  // Flip one copy of a voted register of the I2C target every few hundred cycles until told to
+  // stop. Each register takes copy a, b and c in turn.
+  task automatic inject_i2c(int spacing);
+    int index;
+    int copy;
+    int cycle;
+    int turn = 0;
+    begin_mode("i2c_upsets");
+    list_spec_voted();
+    check_enrolled();
+    i2c_members.delete();
+    foreach (msf_upset_pkg::voted_path[i]) begin
+      if (register_unit(msf_upset_pkg::voted_path[i]) == CntVotesI2c) i2c_members.push_back(i);
+    end
+    plan_voted();
+    $display("upset: i2c_upsets, %0d voted registers of the I2C target, one upset every %0d to %0d cycles",
+             i2c_members.size(), spacing / 2, 3 * spacing / 2);
+    if (i2c_members.size() == 0) begin
+      problem("no voted register of the I2C target enrolled");
+      return;
+    end
+    while (!i2c_stop) begin
+      repeat (spacing / 2 + $urandom % (spacing + 1)) @(negedge clk);
+      if (i2c_stop) break;
+      index = i2c_members[turn%i2c_members.size()];
+      copy = voted_hits[index] % 3;
+      turn++;
+      @(posedge clk);
+      #1;
+      cycle = int'(cycle_count);
+      msf_upset_pkg::pending_copy[0] = copy;
+      msf_upset_pkg::pending_bit[0] = $urandom % msf_upset_pkg::voted_width[index];
+      msf_upset_pkg::pending_register[0] = index;
+      wait_slots(msf_upset_pkg::voted_path[index]);
+      voted_hits[index]++;
+      copy_hits[index] |= 1 << copy;
+      voted_injected++;
+      votes_expected[CntVotesI2c]++;
+      $fdisplay(log_fd, "V %0d %0d %0d", cycle, CntVotesI2c, index);
+    end
+    $display("upset: %0d upsets in the I2C target by crossing %0d", voted_injected,
+             int'(cycle_count) / XingCycles);
+  endtask
+
   // Inject upsets of one kind, spread evenly over a range of cycles
   task automatic inject(string name, int count, int first_cycle, int last_cycle);
     int coef_ram;
@@ -1536,7 +1648,8 @@ module msf_upset #(
           if (tables && upset % 2 == 1) begin
             retire_scrubbed();
             for (int attempt = 0; attempt < 20 && !table_done; attempt++) begin
-              upset_table(coef_ram, table_t'((table_count / 2) % 3), table_count % 2, table_done);
+              upset_table(coef_ram, table_t'((table_count / 2) % NumTables), table_count % 2,
+                          table_done);
             end
             table_count++;
           end
@@ -1553,6 +1666,7 @@ module msf_upset #(
           if (upset % 10 == 4) upset_heads(step - SpacingCycles);
           if (upset % 10 == 9) upset_stages(1);
         end
+        "sweep_upsets": upset_sweeps(upset % 2, step - SpacingCycles);
         default: problem($sformatf("no injection for %s", name));
       endcase
       if (upset % 250 == 0) begin
@@ -1564,7 +1678,7 @@ module msf_upset #(
 
   // Report how the upsets spread over the voted registers and tables
   task automatic check_spread();
-    string table_names[3] = '{"strip mask", "offset", "coefficient"};
+    string table_names[NumTables] = '{"even-strip mask", "odd-strip mask", "offset", "coefficient"};
     int missed = 0;
     int copies_short = 0;
     foreach (voted_hits[i]) begin
@@ -1776,6 +1890,32 @@ module msf_upset #(
       check_entries(reached);
       if (seen != reached) problem("QUEUE_PARITY_DROPS differs from the flipped markers that reached the merge");
       check_markers();
+    end else if (mode == "sweep_upsets") begin
+      seen = counter(CntPipeParity) - counters_before[CntPipeParity];
+      $display("upset: %0d sweeps dropped in pairs, %0d pairs in one lane, %0d in two lanes, %0d waits found no two sweeps, PIPE_PARITY_DROPS %0d",
+               stages_injected, sweep_doubles[0], sweep_doubles[1], sweep_doubles_missed, seen);
+      if (seen != stages_injected) problem("PIPE_PARITY_DROPS differs from the sweeps dropped");
+      if (sweep_doubles[0] == 0) problem("no two sweeps were dropped in one lane");
+      if (sweep_doubles[1] == 0) problem("no two sweeps were dropped in two lanes");
+    end else if (mode == "i2c_upsets") begin
+      foreach (i2c_members[member]) begin
+        if (copy_hits[i2c_members[member]] != 7) begin
+          problem($sformatf("%s took upsets in copies %b only",
+                            register_path(msf_upset_pkg::voted_path[i2c_members[member]]),
+                            3'(copy_hits[i2c_members[member]])));
+        end
+      end
+      seen = counter(CntVotesI2c) - counters_before[CntVotesI2c];
+      $display("upset: %0d upsets in %0d registers, VOTES_I2C %0d, VOTE_MISMATCHES %0d", voted_injected,
+               i2c_members.size(), seen, counter(CntVoteMismatches) - counters_before[CntVoteMismatches]);
+      if (seen != voted_injected) problem("VOTES_I2C differs from the upsets injected");
+      if (counter(CntVoteMismatches) - counters_before[CntVoteMismatches] != voted_injected) begin
+        problem("VOTE_MISMATCHES differs from the upsets injected");
+      end
+      if (msf_upset_pkg::differences_seen - differences_before != voted_injected) begin
+        problem($sformatf("voted copies differed in %0d cycles, %0d upsets injected",
+                          msf_upset_pkg::differences_seen - differences_before, voted_injected));
+      end
     end else if (mode == "accumulator_upsets") begin
       $display("upset: %0d cells owned by an open crossing, CELL_PARITY_ERRORS %0d", cells_owned,
                counter(CntCellParity));

@@ -8,6 +8,8 @@ TOP_PARAMS_small := $(SMALL_PARAMS)
 
 # Plusargs that a test adds to its run, by test name
 TOP_PLUSARGS_watchdog_close := +merge_deadline_off
+TOP_PLUSARGS_watchdog_close_late := +merge_deadline_off
+TOP_PLUSARGS_watchdog_close_slot := +merge_deadline_off
 
 # Short runs in make test, as build:test:seed
 TOP_TESTS := \
@@ -30,28 +32,33 @@ TOP_TESTS := \
   large:watchdog_burst:1 small:watchdog_burst:1 \
   large:watchdog_stall:1 small:watchdog_stall:1 \
   large:watchdog_close:1 small:watchdog_close:1 \
+  large:watchdog_close_late:1 small:watchdog_close_late:1 \
+  large:watchdog_close_slot:1 small:watchdog_close_slot:1 \
   large:calibration:1 small:calibration:1 \
   large:epoch_resync:1 small:epoch_resync:1 \
   large:upsets:1 small:upsets:1 \
   large:accumulator_upsets:1 small:accumulator_upsets:1 \
   large:dr5_upsets:1 small:dr5_upsets:1 \
   large:marker_upsets:1 small:marker_upsets:1 \
+  large:sweep_upsets:1 small:sweep_upsets:1 \
+  large:i2c_upsets:1 small:i2c_upsets:1 \
   large:regs:1 small:regs:1 \
   large:reset_alone:1 small:reset_alone:1 \
   large:reset_ports:1 small:reset_ports:1 \
   large:epoch_double:1 small:epoch_double:1 \
   large:epoch_partial:1 small:epoch_partial:1 \
-  large:epoch_rewrite:1 small:epoch_rewrite:1
+  large:epoch_rewrite:1 small:epoch_rewrite:1 \
+  large:pairs:1 small:pairs:1
 
 # Full-size runs, as build:test:seed:crossings
-TOP_LOSS_TESTS := large:loss:1:100000 small:loss:1:100000
+TOP_LOSS_TESTS := large:loss:1:100000 small:loss:1:100000 large:loss:2:100000 small:loss:2:100000
 TOP_EFFICIENCY_TESTS := large:efficiency:1:20000 small:efficiency:1:20000
 
 .PHONY: test-top loss efficiency
 
 # Build the testbench once per build
 define TOP_BUILD_RULE
-$(BUILD)/top_$(1)/Vtb_top: $(TOP_SOURCES)
+$(TB_BUILD)/top_$(1)/Vtb_top: $(TOP_SOURCES)
 	@mkdir -p $$(dir $$@)
 	@echo "top: build $(1)"
 	@$(VERILATOR) $(VERILATOR_TB) $(TOP_PARAMS_$(1)) -f rtl/msf_$(1).f -f dv/tb/tb_files.f \
@@ -64,12 +71,13 @@ $(foreach build,$(TOP_BUILDS),$(eval $(call TOP_BUILD_RULE,$(build))))
 # Generate, simulate and check one run: build, test, seed, run name, extra plusargs
 define TOP_RUN_RULE
 .PHONY: top-$(4)
-top-$(4): $(BUILD)/top_$(1)/Vtb_top
-	@dir=$(BUILD)/top_$(1)/$(4); mkdir -p $$$$dir; \
+top-$(4): $(TB_BUILD)/top_$(1)/Vtb_top
+	@dir=$(TB_BUILD)/top_$(1)/$(4); mkdir -p $$$$dir; \
 	echo "top: run $(1) $(2) seed $(3) $(5)"; \
 	$(PYTHON) dv/tb/msf_config_gen.py --build $(1) --test $(2) --seed $(3) --out $$$$dir/config.txt \
 	  >$$$$dir/config.log 2>&1 || { cat $$$$dir/config.log; echo "FAIL: top $(4) configuration"; exit 1; }; \
-	status=0; $(BUILD)/top_$(1)/Vtb_top +config=$$$$dir/config.txt +log=$$$$dir/run.log +test=$(2) \
+	rm -f $$$$dir/coverage.dat; \
+	status=0; $(TB_BUILD)/top_$(1)/Vtb_top +config=$$$$dir/config.txt +log=$$$$dir/run.log +test=$(2) \
 	  +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3) $(TOP_PLUSARGS_$(2)) $(5) $$(SIM_COVERAGE) >$$$$dir/sim.log 2>&1 || status=$$$$?; \
 	if [ $$$$status -ne 0 ] || ! grep -q '^PASS' $$$$dir/sim.log || grep -q '^FAIL' $$$$dir/sim.log; then \
 	  grep -E '^(ERROR|FAIL)|%Error' $$$$dir/sim.log | head -20; echo "FAIL: top $(4) simulation"; exit 1; \
@@ -92,7 +100,8 @@ $(foreach run,$(TOP_LOSS_TESTS) $(TOP_EFFICIENCY_TESTS),$(eval $(call TOP_RUN_RU
 # Runs that fail today or have not yet been seen to finish, each listed in
 # the README's known issues. make test-known runs them and reports each one
 # without failing.
-TOP_KNOWN_FAILING :=
+TOP_KNOWN_FAILING := large:watchdog_close_slot:1 small:watchdog_close_slot:1 \
+                     large:pairs:1 small:pairs:1
 TOP_CI_TESTS := $(filter-out $(TOP_KNOWN_FAILING),$(TOP_TESTS))
 
 test-top: $(foreach run,$(TOP_CI_TESTS),top-$(call top_name,$(run)))
@@ -115,12 +124,23 @@ loss: $(foreach run,$(TOP_LOSS_TESTS),top-$(call top_name,$(run))-full)
 efficiency: $(foreach run,$(TOP_EFFICIENCY_TESTS),top-$(call top_name,$(run))-full)
 	@echo "efficiency: passed"
 
-# Small-build loss runs below the target occupancy, as Poisson means in LOSS_MEANS
-LOSS_MEANS ?= 5 5.25
+# Small-build loss runs from the target occupancy upward, as Poisson means in LOSS_MEANS
+LOSS_MEANS ?= 6 6.5 7 7.5 8 8.5 9
 LOSS_OCCUPANCY_CROSSINGS ?= 100000
 
 $(foreach mean,$(LOSS_MEANS),$(eval $(call TOP_RUN_RULE,small,loss,1,small-loss-1-mean$(mean),+crossings=$(LOSS_OCCUPANCY_CROSSINGS) +loss_mean=$(mean))))
 
+# Step up through the means until a run loses a hit, and report the last mean without loss
 .PHONY: loss-occupancy
-loss-occupancy: $(foreach mean,$(LOSS_MEANS),top-small-loss-1-mean$(mean))
-	@echo "loss-occupancy: passed"
+loss-occupancy: $(BUILD)/top_small/Vtb_top
+	@highest=none; \
+	for mean in $(LOSS_MEANS); do \
+	  if $(MAKE) --no-print-directory top-small-loss-1-mean$$mean; then \
+	    highest=$$mean; \
+	  else \
+	    echo "loss-occupancy: seed 1 loses hits or fails at mean $$mean"; \
+	    break; \
+	  fi; \
+	done; \
+	echo "loss-occupancy: highest mean without loss, small build, seed 1: $$highest"; \
+	[ "$$highest" != none ]

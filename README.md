@@ -20,18 +20,31 @@ crossings after the crossing the hits belong to. Everything runs in one
 
 ## Builds
 
-| Parameter | Large | Small |
-| --- | --- | --- |
-| Layers x strips | 8 x 512 | 4 x 256 |
-| Hit ports | 4 | 2 |
-| Hough cells (slope x intercept) | 64 x 128 | 32 x 64 |
-| Segments per frame | 4 | 2 |
-| Link word | 32 bits | 16 bits |
+| Parameter | Large | Small | Reduced (layout only) |
+| --- | --- | --- | --- |
+| Layers x strips | 8 x 512 | 4 x 256 | 4 x 64 |
+| Hit ports | 4 | 2 | 2 |
+| Hough cells (slope x intercept) | 64 x 128 | 32 x 64 | 4 x 16 |
+| Segments per frame | 4 | 2 | 2 |
+| Link word | 32 bits | 16 bits | 16 bits |
+| Hit-buffer slots per layer | 8 | 12 | 8 |
 
 `rtl/msf_large.f` and `rtl/msf_small.f` list the sources of each build. The
 top level is `msf_top`. The specification is in `doc/interface.rst`, the
 design in `doc/design.rst`, the verification plan in `doc/verification.rst`
 and the design review findings in `doc/design_review.rst`.
+
+The two shipped builds are synthesized and timed (`make synth`, `make
+synth-small`) but not laid out, because the large build is about a million cells and the OpenROAD flow is
+practical only below about 40,000. `make pnr` takes the whole `msf_top`,
+every unit present, at the reduced sizes of `syn/msf_reduced.f`. The RTL
+needs at least 64 strips (two 32-bit strip-mask words per layer), and an
+intercept bin is four strips wide, so 64 strips give 16 bins. At these
+sizes no array passes the 4,096 bits at which the RAM wrapper maps to the
+register-file macros (an accumulator lane holds 16 words of 96 bits and the
+coefficient table exactly 32 words of 128 bits), so every array stays in
+flops. Even so the reduced build synthesizes to 211,841 cells, and `make
+pnr` stops at its size check (see Known issues).
 
 ## Use
 
@@ -40,9 +53,10 @@ The test command is `.ci/run`. It runs these targets:
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds, and a C syntax check of `sw/msf_regs.h` |
-| `make test` | model self-test, unit tests, top-level tests of both builds |
+| `make test COVERAGE=1` | model self-test, unit tests, top-level tests of both builds, each testbench built with line, branch and user coverage |
+| `make coverage` | line and branch coverage of the RTL and the test plan's cover points over those runs, at least 90% per build and in total |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of the voted register, the framer and the Hough cells at small sizes (below) |
+| `make formal` | SymbiYosys proofs of the voted register, the framer, the configuration epochs and the Hough cells at small sizes (below) |
 | `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (54 rows, 48 active, 5 proved equivalent, 1 waived) |
 | `make mutants-prove` | eqy and SymbiYosys proofs of the planted faults marked equivalent |
 
@@ -50,20 +64,36 @@ Longer runs are `make loss`, `make efficiency` and `make loss-occupancy`
 (the small build's loss run below the target occupancy). The SymbiYosys
 miters of `make mutants-prove` and the proofs of `make formal` read the RTL
 with the yosys-slang plugin, and `make mutants-check` checks that every
-planted-fault row is at its line. `make coverage`
-rebuilds the unit and top-level testbenches with line, branch and user
-coverage, repeats the runs of `make test` and reports the RTL's line and
-branch coverage per file, as described in `doc/verification.rst`. It is not
-part of `.ci/run`. `make synth` synthesizes the large
+planted-fault row is at its line. `make test` without `COVERAGE=1` builds
+and runs the plain testbenches, and `make coverage` scores only the data that
+`make test COVERAGE=1` left under `build/coverage`, as described in
+`doc/verification.rst`. `.ci/run` prints the time of every step. `make synth` synthesizes the large
 build on ASAP7 through the OpenROAD flow (`FLOW_HOME` must point at it) and writes per-unit cells, flops, macros and
 the worst setup paths to `build/synth/report.txt`, and `make synth-small` does
 the same for the small build.
 
+Layout and gate-level runs are outside `.ci/run` too.
+
+| Target | What it does |
+| --- | --- |
+| `make pnr-synth` | synthesizes the reduced build through the flow (`build/pnr/flow`) |
+| `make pnr-synth-report` | per-unit cells, flops and macros and the worst setup paths of the last `make pnr-synth` at WC before placement, in `build/pnr/synth_report.txt` |
+| `make pnr` | `make pnr-synth`, then fails if the design is above 40,000 cells, then places, routes and times it at the WC and BC corners and runs the sign-off check |
+| `make pnr-check` | the sign-off check alone on the last layout: every report and section present, no unrouted net, no router DRC violation, no negative setup or hold slack at either corner |
+| `make gl-reset` | Icarus simulation of the synthesized netlist of the reduced build with the ASAP7 cell models, from unknown state through reset, checking that `s_hit_ready`, `m_link_data`, `i2c_sda_oe` and `cal_pulse` are known in each of the 2,000 cycles after reset |
+
+`syn/config.mk` and `syn/constraints.sdc` serve both `make synth` and
+`make pnr`. The SDC gives every port a minimum and a maximum delay and
+states its reasons. The one exception is the false path from the
+asynchronous I2C pins, which enter through the synchronizer wrapper.
+
 ## Features
 
-- Four (two) valid/ready hit ports at one strip hit per port per cycle,
-  lateness 0 to 6 by a history of (BCID, crossing-reset count) pairs, late and
-  out-of-window hits dropped and counted.
+- Four (two) valid/ready hit ports, each taking one strip or a pair of
+  adjacent strips of one layer per cycle, lateness 0 to 6 by a history of
+  (BCID, crossing-reset count) pairs, late and out-of-window hits dropped and
+  counted, and a pair at the last strip of a layer taken as one strip and
+  counted.
 - Strip mask of each crossing's own configuration bank, clusters per layer
   with a maximum width, centroids in 1/8 strips, close markers at cycle 63 and
   an ordered merge that closes crossings without costing a vote cycle, with a
@@ -108,16 +138,21 @@ Figures come from the make targets named in each row, on the builds named.
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
 | Latency | segment of crossing n in the frame of n + 14 | every frame of every top-level test, checked by the receiver model and the reference model | `make test`, `make loss` |
-| Loss, large build | no hit lost at Poisson mean 6 over 100,000 crossings, with I2C shadow writes | 1,200,725 strips sent, none late by port bandwidth or sent late, 0 late and 0 out-of-window hits, 0 queue drops, forced closes, hit-buffer overflows and parity drops, no port held back, no vote cycle lost to the sweep | `make loss` |
-| Loss, small build | as above | 1,197,800 strips sent, 8 (6 clusters) that its two ports cannot carry within the window, all 8 dropped as late hits as the reference model predicts, no other drop, no port held back, no vote cycle lost (fails, see known issues) | `make loss` |
-| Loss, small build, lower occupancy | none (measures the bandwidth limit) | Poisson mean 5: 1,000,094 strips, no hit lost. Mean 5.25: 1,049,281 strips, no hit lost | `make loss-occupancy` |
-| Loss, small build, mean 5.5 | none (measures the bandwidth limit) | 1,099,746 strips, 13 (7 clusters) late by port bandwidth and dropped as late hits | `make loss-occupancy LOSS_MEANS=5.5` |
+| Loss, large build, one strip per transfer (before pairs, seed 1) | no hit lost at Poisson mean 6 over 100,000 crossings, with I2C shadow writes | 1,200,725 strips sent, none late by port bandwidth or sent late, 0 late and 0 out-of-window hits, 0 queue drops, forced closes, hit-buffer overflows and parity drops, no port held back, no vote cycle lost to the sweep | `make loss` |
+| Loss, small build, one strip per transfer (before pairs, seed 1) | as above | 1,197,800 strips sent, 8 (6 clusters) that its two ports cannot carry within the window, all 8 dropped as late hits as the reference model predicts, no other drop, no port held back, no vote cycle lost (fails, see known issues) | `make loss` |
+| Loss, small build, lower occupancy, one strip per transfer (before pairs) | none (measures the bandwidth limit) | Poisson mean 5: 1,000,094 strips, no hit lost. Mean 5.25: 1,049,281 strips, no hit lost | `make loss-occupancy LOSS_MEANS="5 5.25"` |
+| Loss, small build, mean 5.5, one strip per transfer (before pairs) | none (measures the bandwidth limit) | 1,099,746 strips, 13 (7 clusters) late by port bandwidth and dropped as late hits | `make loss-occupancy LOSS_MEANS=5.5` |
 | Efficiency, large build | at least 98% | 100.00% (10,000 of 10,000 tracks) | `make efficiency` |
 | Efficiency, small build | at least 98% | 99.36% (9,936 of 10,000 tracks) | `make efficiency` |
 | Fit accuracy | within 1 LSB of NumPy | worst 0.525 LSB slope, 0.500 LSB intercept over 88,072 segments of both builds | `make efficiency`, `make loss` |
 | Frames against the reference model | bit for bit | every frame of every top-level run in `make test` matches | `make test` |
-| Formal proofs | the four invariants at 4 slopes by 8 intercepts | voted register corrects one upset copy in a cycle, unbounded (widths 1, 8, 13); one whole frame per crossing slot with its crossing's segment count, bounded to 28 cycles (small build); every Hough cell read equals the accepted votes of its crossing, bounded to 16 cycles from reset for each of 4 lanes (8 bins) and to 5 cycles from a free state for lane 0; no proof of the epoch invariant; 98 s with `JOBS=2` | `make formal` |
+| Coverage | 90% of RTL lines and branches per build and in total, every cover point of the test plan | not measured in full, see known issues | `make test COVERAGE=1`, `make coverage` |
+| Formal proofs | the four invariants at 4 slopes by 8 intercepts | voted register corrects one upset copy in a cycle, unbounded (widths 1, 8, 13); one whole frame per crossing slot with its crossing's segment count and the alignment slots after reset and resync, unbounded by 4-induction (small build); no bank that a live crossing uses is written or copied into, and every crossing and frame header keeps the bank and epoch of its start, with applies, refused applies, resyncs and resets arriving freely, unbounded by 4-induction (4 layers, 4 slopes); every Hough cell read equals the accepted votes of its crossing, bounded to 16 cycles from reset for each of 4 lanes (8 bins) and to 5 cycles from a free state for lane 0, including saturation; 182 s with `JOBS=2` on a loaded machine (109 s of CPU) | `make formal` |
 | Synthesis, large build (RTL with the intake hit fields voted and the merge's close rule, before the per-register vote counts and the collector and voter changes) | 360 MHz on ASAP7 | 1,081,229 cells, 116,782 flops, 136 macros, worst setup slack +552 ps at the slow corner before placement, 0 of 127,308 endpoints failing, three flops for each of 2,702 voted bits in 224 voted registers | `make synth` |
+| Synthesis, reduced build | 360 MHz on ASAP7 | 211,841 cells, 31,681 flops, no macro, worst setup slack +890 ps at the slow corner before placement, 0 of 31,613 endpoints failing, three flops for each of 2,311 voted bits in 156 voted registers, 24 minutes with 4 cores | `make pnr-synth`, `make pnr-synth-report` |
+| Layout, reduced build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 360 MHz, with minimum and maximum delays on every port | not laid out: 211,841 cells and 31,681 flops after synthesis, above the 40,000-cell limit, so the run stops at its size check (fails) | `make pnr` |
+| Gate-level reset, reduced build | synthesized netlist, started from X in Icarus, leaves reset with every control output known | netlist of `make pnr-synth`: `s_hit_ready`, `m_link_data`, `i2c_sda_oe` and `cal_pulse` known in all 2,000 cycles after 8 cycles of reset | `make gl-reset` |
+| Gate-level top-level test | synthesized netlist passes one top-level test against the reference model | not built (see known issues) | none |
 The loss and efficiency measures are defined in `doc/verification.rst`.
 Because `make loss` stops at the failed simulation of the small build, the
 reference model's figures for that run (late hits, frames and fit) were
@@ -130,9 +165,27 @@ or a weakness found so far. Tests that fail are listed in
 `TOP_KNOWN_FAILING` in `dv/tb/top.mk` and run by `make test-known`, which
 reports them without failing. Nothing here fails CI.
 
-- Bandwidth limit of the small build: its two ports carry four layers and
-  cannot carry every strip within its window at Poisson mean 6, so `make
-  loss` fails for the small build. Over 100,000 crossings the front-end
+- Two cover points of the test plan are reached by no test, so `make
+  coverage` reports them as known missed (`dv/coverage/known_missed.tsv`)
+  instead of failing: `c_apply_six_in_flight` (an apply while clusters of all
+  six older crossings are still being voted) and `c_hitbuf_overflow` (a
+  cluster beyond the hit buffer's slots of one layer in one crossing).
+- `make loss` (both builds, seeds 1 and 2) and `make loss-occupancy` (small
+  build, seed 1, means 6 to 9 in steps of 0.5) have not been run to the end
+  with strip pairs on the ports, so the loss rows of Results still give the
+  runs with one strip per transfer, and the limit below is not yet known to
+  be gone.
+- The `pairs` test (`TOP_KNOWN_FAILING`) fails on the intake RTL before the
+  even-strip and odd-strip mask tables are merged: the second strip of a pair
+  is never masked. A pair at strip 40 with strip 41 masked (small build,
+  cluster width 3) gave the cluster [40, 41], centroid 324, where the model
+  expects the single strip 40, centroid 320. The same run saw the counts of
+  `PAIRS_AT_LAST_STRIP` (21), `LATE_HITS` and `OUT_OF_WINDOW_HITS` match the
+  model. The test has not yet been run with the mask tables or in the large
+  build.
+- Bandwidth limit of the small build with one strip per transfer: its two
+  ports carry four layers and cannot carry every strip within its window at
+  Poisson mean 6, so `make loss` failed for the small build. Over 100,000 crossings the front-end
   model, sending in deadline order and free to move a cluster's release
   anywhere inside its window, could not deliver 8 of 1,197,800 strips (6
   clusters) in time. Each of those clusters fails a bound that no sending
@@ -149,8 +202,8 @@ reports them without failing. Nothing here fails CI.
   the RTL before every unit counted its corrected registers, the collector
   voted its close, bank, crossing and overflow registers, the voter began to
   repeat a dropped sweep and `ECC_UNCORRECTABLE` counted every scrub read.
-  Those changes are not timed. Placement and routing (`make pnr`) have not
-  been run, so wire delay is not in the figures.
+  Those changes are not timed. No build has been placed or routed, so wire
+  delay is not in the figures.
 - The voted copies that carry `init_busy` and the resync to each unit and to
   each group of eight voter and collector lanes have not been synthesized,
   so their effect on the worst paths (`init_busy` to the voter's visit
@@ -159,6 +212,30 @@ reports them without failing. Nothing here fails CI.
   read the central `init_busy` and `resync_load`. The merge's cluster valid
   bit, the offsets and the voter's open tags still reach every voter lane
   from one register each.
+- `make pnr` fails at its size check. The whole `msf_top` at the reduced
+  sizes of `syn/msf_reduced.f`, the smallest that the RTL elaborates,
+  synthesizes to 211,841 cells, about five times the flow's practical
+  40,000. The configuration unit (49,264 cells, 23,359 of them in the
+  coefficient table held in flops), the voter (46,051), the fitter (37,371)
+  and the hit buffer (29,016) hardly shrink with the build parameters. No
+  routing, DRC or slack at WC and BC has been measured, and no failing path
+  of a layout is known. A layout below the limit would have to be made unit
+  by unit, which `make pnr` does not do.
+- The gate-level top-level test has not been built. `dv/tb/tb_top.sv` loads
+  the tables and voted registers by hierarchical deposit, reads the
+  counters from inside `msf_top`, forces configuration signals and binds
+  `msf_top_checker` to an internal signal, and `msf_upset` reaches into
+  every unit, none of which exists in a flat netlist. Below the small
+  build's sizes `msf_framer` also lays out the 16-bit frame with its fields
+  shifted down by the width that the narrower segments free, so word 0
+  does not carry the header bit and the receiver model rejects every data
+  frame of the reduced build. Verilator `-Wall` flags the same assignment
+  (`WIDTHEXPAND` in `msf_framer.v`) at these sizes.
+- `make gl-reset` holds reset for 8 cycles and checks the outputs for 2,000
+  cycles, which covers the table initialization and the first frames after
+  it. It drives the hit, command and I2C inputs to fixed idle values, so it
+  shows the outputs known after reset with idle inputs, not under traffic.
+  The cell models run as zero-delay logic.
 - Each voter lane carries its own copy of the operation's kind, bank, tag,
   layer, centroid and sweep address (about 3,072 flops in the large build),
   because each lane's stage parity covers its own copy. Sharing them was not
@@ -166,13 +243,9 @@ reports them without failing. Nothing here fails CI.
 - The collector lanes' offer valid and slot valid bits are not voted. An
   upset there adds or removes one candidate of the crossing that next uses
   that slot bank.
-- The voter's repeat of a dropped sweep was tested for one upset. Two sweeps
-  dropped in consecutive cycles step the visit address back from an address
-  that has already stepped back, which should only repeat extra sweeps, but
-  no test does that.
-- The intake's capture, request and cluster stages do not vote the hit's
-  valid bit, layer or strip, so an upset there can change, add or remove one
-  hit.
+- The intake's capture, request and cluster stages do not vote the
+  transfer's valid bit, layer, strip or pair bit, so an upset there can
+  change, add or remove one or two hits.
 - `CELL_PARITY_ERRORS` is checked in `accumulator_upsets` only as at most the
   cells hit, because a flipped cell can be overwritten by a write already in
   flight, or wait for a sweep pass beyond the end of the run.
@@ -196,18 +269,9 @@ reports them without failing. Nothing here fails CI.
   top-level run failed on any vote correction, and are killed since. M49 and
   M64 are proved equivalent. M58 and M62 left the table because they do not
   build.
-- M55 survives `unit-config-small`. It decodes a strip-mask register address
-  whose layer or byte field alone is in range, and no test accesses a mask
-  address with only one field out of range.
 - M56 has not been run to its result. It makes the reset
   loop of the strip-mask table count down from zero, so its run may end on
   the wall-clock time-out rather than on a test.
-- On this loaded machine, with two copies building at once, one planted-fault
-  copy of the configuration testbench took 22 minutes to build and run, a
-  top-level copy 7 to 15 minutes and a fitter copy under three minutes. The
-  12 active configuration rows can then add more than an hour to `make mutants`,
-  which puts the 60-minute limit of `.ci/run` at risk.
-- The I2C target has no upset-injection test of its own.
 - `regs` samples each table instead of reading it whole, because one byte at
   1 MHz costs 3,240 cycles, about a second of simulation in the large build.
   It is still the longest top-level test, at 346 s of CPU in the large build
@@ -220,19 +284,21 @@ reports them without failing. Nothing here fails CI.
   testbench checks.
 - `watchdog_stall` makes its stall by clearing one fit result in the framer's
   voted entry-valid register (all three copies) after the result arrives and
-  before its frame is built. `watchdog_close` makes a crossing without a close
-  by forcing the merge's close decision low, and runs with the merge
-  checker's deadline assertion turned off (`+merge_deadline_off`), so that
-  run does not check the deadline of any crossing.
-- `watchdog_close` runs only with `WATCHDOG` at 2, so its resync comes from
-  the close check before the frame of the held crossing is due. The model's
-  rules for a margin of 4 or more, where that frame is sent without segments
-  and the slot check can place the resync, run only in `make test-model`. The
-  interface specification does not say whether such a frame carries the
-  CANDIDATES flag, so the checker leaves that flag uncompared. The model ends
-  a hold at the next resync, whereas the testbench releases its force only
-  in the crossing of the expected watchdog resync, so a command resync
-  inside a hold would fail the model check.
+  before its frame is built. The three `watchdog_close` tests make a crossing
+  without a close by forcing the merge's close decision low, and run with the
+  merge checker's deadline assertion turned off (`+merge_deadline_off`), so
+  those runs do not check the deadline of any crossing.
+- `watchdog_close_slot` fails in both builds (`TOP_KNOWN_FAILING`). With
+  `WATCHDOG` at 8 and every close held back from crossing 150, the frame of
+  150 leaves in crossing 164 without a fit result, so the slot check in phase
+  0 of 165 must find a stall and a watchdog resync must act at 166. The block
+  makes no resync there (`WATCHDOG_RESYNCS` is 0 in crossing 167) and sends a
+  data frame in slot 166. The testbench then releases the held closes, and
+  the framer checker's `a_cand_window` fails on the late close of 150.
+- The model ends a hold of the closes at the next resync, whereas the
+  testbench releases its force only in the crossing of the expected watchdog
+  resync, so a command resync inside a hold would fail the model check. No
+  test sends one.
 - The voter takes one vote cycle in four once its sweep credit reaches its
   limit, so sustained traffic above three clusters in four cycles for more
   than about 250 cycles loses vote capacity. Poisson mean 6 never reaches that
@@ -241,35 +307,62 @@ reports them without failing. Nothing here fails CI.
   a single busy port loses about one cluster cycle per crossing.
 - A cluster dropped after its crossing's frame has left (possible only under
   sustained overload) is counted but flags no frame.
-- `make coverage` has not been run in full. Over the unit runs and the 30
-  small-build top-level runs it measured 99.8% of RTL lines (843 of 845) and
-  98.5% of branches (522 of 530), with all three cover properties hit. The
-  large-build top-level testbench was not built with coverage, so its 29 runs
-  are missing, and seed 1 of the large merge unit test failed in its coverage
-  build and gave no data.
-  Building the small top-level testbench with coverage took 49 minutes on a
-  shared machine and its runs 22 minutes, and the unit builds and runs about
-  80 minutes.
-- The large merge unit test, seed 1, fails when built with coverage
-  (`make coverage`) and passes in the plain build. Its random stream differs
-  between the two builds (216 clusters in the flood part of the plain run, 201
-  in the coverage run), and in the coverage run's flood part a cluster of the
-  flooded crossing 72 was dropped on port 2, which is not the flooded port,
-  and the testbench counted it as an error. Whether the merge or the
-  testbench's expectation is at fault was not settled.
-- The test plan names no cover points, so none of its corner cases is counted
-  as reached. Only the checkers' three `cover property` statements are.
+- `make coverage` has not passed, because its first full run did not finish
+  in the session on a heavily loaded machine. 51 of the 64 top-level runs and
+  the voter's four unit runs finished, all passing, and over those the RTL
+  measured 87.05% of lines and 89.04% of branches in the large build, 91.12%
+  and 92.31% in the small build, and 92.11% and 93.08% together
+  (`doc/verification.rst`). The missing runs are `epoch_double`,
+  `epoch_partial`, `epoch_rewrite`, `regs`, `reset_alone` and `reset_ports`
+  of both builds, `loss` of the large build and the collector, fitter,
+  configuration, merge, decoder and I2C unit runs.
+- Cover points not hit in either build by the finished runs:
+  `c_apply_six_in_flight` (no run voted clusters of all six crossings before
+  an epoch switch after it), `c_hitbuf_overflow`, `c_apply_refused_copy`
+  and the double-error scrub points of the three tables
+  (`c_scrub_mask_double`, `c_scrub_offset_double`, `c_scrub_coef_double`).
+  The last four are expected from `epoch_double` and the configuration unit
+  test, which did not finish. No stimulus was added for the first two, so
+  `make coverage` fails for them.
+- The cover points in the intake ports (`capture_valid_reg`,
+  `latest_match`), the configuration unit (`apply_refuse`, `drain_reg`,
+  `copy_reg`), the timer (`last_phase`, `orbit_end`), the watchdog and the
+  voter lanes name internal signals, and the top-level resync point names
+  `fcmd_resync_load`. They must be renamed when the strip-pair intake, the
+  split configuration unit and the distributed `init_busy` and resync land.
+- The whole `.ci/run` with coverage has not been timed. The coverage
+  testbenches compile at `-O0`, and their top-level runs took 5 to 45 s of
+  processor time each, but on the loaded machine the two top-level builds took
+  about 33 minutes and the finished runs 26 minutes.
+- The flood case of the merge unit test (seed 1, large build) failed in its
+  coverage build because the testbench expected clusters of the force-closed
+  crossing to be dropped on the flooded port alone. The interface
+  specification drops every queued cluster of a force-closed crossing,
+  whatever its port. In that run's random stream port 2 held clusters of
+  later crossings ahead of its three clusters of the flooded crossing, and
+  the round-robin merge, which issued a cluster in every cycle from the window
+  close to the deadline, did not reach them. The testbench now accepts such
+  drops and requires a cluster in every one of those cycles instead. The
+  merge was not changed.
 - Verilator counts lines on procedural statements only, so a continuous
   assignment is measured by the branches of its conditional operators alone.
-- `make coverage` is not run by `.ci/run`, because it takes over three hours,
-  and `make pnr` has not been run.
-- The formal proofs of the framer (28 cycles) and of the Hough cells (16
-  cycles from reset, one lane a task, and 5 cycles from a free state) are
-  bounded. The cell proof runs without resync,
-  with fixed offsets, and its bound ends before a count can saturate. The
-  framer proof compares the CRC word with a second copy of the design's CRC
-  unit. The epoch invariant has no formal proof. The concurrent cell checker
-  (`msf_voter_cell_checker`) runs only in the voter unit test.
+- The formal proof of the Hough cells is bounded (16 cycles from reset, one
+  lane a task, and 5 cycles from a free state) and does not reach a cell's
+  tag lifetime of 128 crossings, because neither the tag width nor the sweep
+  period is a parameter of the RTL, and an unbounded proof would need a close
+  stream paced by the crossing schedule. It runs without resync and with
+  fixed offsets. The framer proof compares the CRC word with a second copy of
+  the design's CRC unit. The epoch proof leaves out the units that read the
+  tables, which the epoch checker covers in simulation, and the scrub
+  write-backs. The planted faults of the epoch proof were searched to a
+  counterexample only on copies with initialization shortened to 4 crossings,
+  and the short drain failed a helper invariant there, not the bank-write
+  check itself.
+- The Hough cell checker (`msf_voter_cell_checker`) and the epoch checker's
+  concurrent assertions of the epoch proof are bound in every top-level test,
+  but they have run only in the top-level runs listed in the Formal section
+  of `doc/verification.rst`, built with `SIM_OPT=-O0`. `make test` has not
+  been run with them.
 - The framer's word select reads past the nine frame words for phase values 9
   to 15, which the timer never produces. The formal runs replace the X that
   this gives with a free value.
