@@ -1575,6 +1575,24 @@ module tb_config
     wait_idle_banks("apply after the resync");
     check_tables("after the resync");
 
+    // Unused strip-mask addresses
+    $display("config: writes to unused strip-mask addresses");
+    for (int layer = 0; layer < 8; layer++) begin
+      for (int index = 0; index < 64; index += 7) begin
+        if (layer >= L || index >= MASK_BYTES) begin
+          bus_write(16'(layer * 64 + index), 8'($urandom_range(255, 1)));
+        end
+      end
+    end
+    for (int layer = 0; layer < 8; layer++) begin
+      for (int index = 0; index < 64; index += 7) begin
+        if (layer >= L || index >= MASK_BYTES) begin
+          bus_check(16'(layer * 64 + index));
+        end
+      end
+    end
+    check_tables("after writes to unused strip-mask addresses");
+
     // Protection of the tables and the voted registers
     test_single_errors(3);
     test_double_errors();
