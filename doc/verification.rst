@@ -583,10 +583,15 @@ the hit buffer's corrections to the fitter's, so they must match the flipped
 fitter bits there as well.
 
 M58 and M62 left the table because they do not build. Each turns a generate
-loop into one that counts down from zero.
+loop into one that counts down from zero. M55 survived the configuration
+unit test until it wrote and read back strip-mask addresses whose layer or
+byte field alone is out of range (small build). M56 turns the reset loop of
+the strip-mask tables into one that counts down from zero. It builds, but
+the simulator never leaves the first reset cycle, so neither the test nor
+its cycle watchdog can run, and the row is waived with that reason.
 
-The table holds 54 rows: 48 active (25 control and 23 data), five proved
-equivalent and one waived. ``make mutants-prove`` runs the five proofs, and
+The table holds 54 rows: 47 active (25 control and 22 data), five proved
+equivalent and two waived. ``make mutants-prove`` runs the five proofs, and
 a row is marked proved only when its proof passes:
 
 =====  ==========================  =================================================
@@ -639,7 +644,11 @@ M64 sets the starting value of the CRC tap function to all ones. The loop that
 follows writes every tap bit, so the taps, which are constants of elaboration,
 come out the same.
 
-M10 in the collector stays waived with the argument in its row.
+M10 in the collector and M56 in the strip-mask tables stay waived with the
+arguments in their rows.
+
+A copy whose catching run passes its wall-clock time-out is ended with its
+whole process group, so no hung simulator is left running.
 
 Coverage
 --------

@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -43,8 +44,17 @@ CONTROL_WORDS = re.compile(
 
 
 def run(command, cwd=None, timeout=None):
-    return subprocess.run(command, cwd=cwd, shell=True, timeout=timeout,
-                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    # End the whole process group on a time-out, so that no simulator of a
+    # hung copy is left running
+    process = subprocess.Popen(command, cwd=cwd, shell=True, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        raise
+    return subprocess.CompletedProcess(command, process.returncode, output)
 
 
 def candidate_lines(units, spans=None):

@@ -57,7 +57,7 @@ The test command is `.ci/run`. It runs these targets:
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points over those runs, at least 90% per build and in total |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the voted register, the framer, the configuration epochs and the Hough cells at small sizes (below) |
-| `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (54 rows, 48 active, 5 proved equivalent, 1 waived) |
+| `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (54 rows, 47 active, 5 proved equivalent, 2 waived) |
 | `make mutants-prove` | eqy and SymbiYosys proofs of the planted faults marked equivalent |
 
 Longer runs are `make loss`, `make efficiency` and `make loss-occupancy`
@@ -261,7 +261,7 @@ reports them without failing. Nothing here fails CI.
   state that an eqy partition cuts at a matched register. M44 is equivalent
   only with `msf_timer` driving `init_busy_early`, as in `msf_top`. At the
   watchdog's own ports, with `init_busy_early` low after reset, the lag's
-  reset value is read. Neither miter injects upsets. M10 is the one waiver left.
+  reset value is read. Neither miter injects upsets.
 - Rows M45 to M66 were drawn over the configuration unit, SECDED codec, hit
   buffer, counters, CRC and voted register. M45 to M48, M50 to M54, M57,
   M60, M61, M63 and M66 are killed by their tests. M59 and M65 survived until
@@ -269,9 +269,10 @@ reports them without failing. Nothing here fails CI.
   top-level run failed on any vote correction, and are killed since. M49 and
   M64 are proved equivalent. M58 and M62 left the table because they do not
   build.
-- M56 has not been run to its result. It makes the reset
-  loop of the strip-mask table count down from zero, so its run may end on
-  the wall-clock time-out rather than on a test.
+- M56 is waived. It makes the reset loop of the strip-mask tables count
+  down from zero, so the simulator hangs in the first reset cycle and the
+  run ends only on the wall-clock time-out. M10 is the other waiver, so the
+  table has used both waivers that the plan allows.
 - `regs` samples each table instead of reading it whole, because one byte at
   1 MHz costs 3,240 cycles, about a second of simulation in the large build.
   It is still the longest top-level test, at 346 s of CPU in the large build
