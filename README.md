@@ -266,7 +266,9 @@ reports them without failing. Nothing here fails CI.
   buffer, counters, CRC and voted register. M45 to M48, M50 to M54, M57,
   M60, M61, M63 and M66 are killed by their tests. M59 and M65 survived until
   the fitter testbench counted the hit buffer's corrections and the random
-  top-level run failed on any vote correction, and are killed since. M49 and
+  top-level run failed on any vote correction, and M55 until the
+  configuration unit test wrote strip-mask addresses with only the layer or
+  the byte field out of range, and all three are killed since. M49 and
   M64 are proved equivalent. M58 and M62 left the table because they do not
   build.
 - M56 is waived. It makes the reset loop of the strip-mask tables count
