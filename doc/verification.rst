@@ -544,8 +544,54 @@ You can run chosen rows with ``scripts/mutants.py run --only``, naming their
 units with ``--units``. ``make mutants-check`` checks that the old text of
 every row is at its line and counts the rows by status and class.
 
-The table holds 34 rows: 30 active (15 control and 15 data), three proved
-equivalent and one waived. ``make mutants-prove`` runs the three proofs, and
+Rows are drawn by ``scripts/mutants.py draw --add``, which lists every line
+of the named files that holds one of its fixed operators, sorts the lines into
+control and data, shuffles each class with ``shuf`` and takes half of the count
+from each. Lines already in the table are skipped, so a draw depends on the
+table as it stood. A units list names the unit, file and catching test of each
+file, and may limit a file to line spans. Rows M45 to M66 came from five draws,
+made one after the other on the table that ended at M44. Each units list under
+``dv/mutants`` is also its own random source, so you can repeat a draw with
+``python3 scripts/mutants.py draw --add --units LIST --source LIST --count N``
+at the commit that added the rows:
+
+=======  ==========================  =====  ==========================================
+Rows     Units list                  Count  Files
+=======  ==========================  =====  ==========================================
+M45-48   ``units_epoch.txt``         4      epoch control
+M49-52   ``units_scrub.txt``         4      scrub lines of the tables and coefficient
+                                            set
+M53-58   ``units_config.txt``        6      rest of the configuration unit, SECDED
+                                            encoder and decoder
+M59-64   ``units_top.txt``           6      hit buffer, counters, CRC, voted register
+M65-66   ``units_voted.txt``         2      counters, voted register
+=======  ==========================  =====  ==========================================
+
+The scrub list keeps to the scrub lines of ``msf_config_tables.v`` and
+``msf_config_coef.v``. The fourth draw took no line of the counters or the
+voted register, so the fifth draw covers those two files.
+
+The rows of the configuration unit and the SECDED codec name
+``unit-config-small`` as their test. The hit buffer and the voted register
+name ``unit-fitter-small``, whose testbench holds the hit buffer and flips
+copies of the fitter's voted registers, because a top-level build costs
+several times more CI time. The counters and the CRC name
+``top-small-random-1``. A random run without upsets fails on any vote
+correction (``VOTE_MISMATCH`` and the per-unit vote counters), which catches
+a wrong reset value of a unit's correction count. The fitter testbench adds
+the hit buffer's corrections to the fitter's, so they must match the flipped
+fitter bits there as well.
+
+M58 and M62 left the table because they do not build. Each turns a generate
+loop into one that counts down from zero. M55 survived the configuration
+unit test until it wrote and read back strip-mask addresses whose layer or
+byte field alone is out of range (small build). M56 turns the reset loop of
+the strip-mask tables into one that counts down from zero. It builds, but
+the simulator never leaves the first reset cycle, so neither the test nor
+its cycle watchdog can run, and the row is waived with that reason.
+
+The table holds 54 rows: 47 active (25 control and 22 data), five proved
+equivalent and two waived. ``make mutants-prove`` runs the five proofs, and
 a row is marked proved only when its proof passes:
 
 =====  ==========================  =================================================
@@ -558,6 +604,11 @@ M40    ``dv/mutants/M40.sby``      SymbiYosys miter of ``msf_i2c_target`` at the
                                    (timeout 360,000 cycles), k-induction at depth 2
 M44    ``dv/mutants/M44.sby``      SymbiYosys miter of ``msf_watchdog`` with
                                    ``msf_timer`` driving it, k-induction at depth 2
+M49    ``dv/mutants/M49.sby``      SymbiYosys miter of ``msf_config_coef`` at one
+                                   layer (four coefficient words, RAM mapped to
+                                   flops), k-induction at depth 2
+M64    ``dv/mutants/M64.eqy``      eqy, SAT strategy, on ``msf_crc16`` at the frame
+                                   widths of both builds (272 and 128 bits)
 =====  ==========================  =================================================
 
 Each miter holds the original module and the mutated copy, whose module is
@@ -580,7 +631,24 @@ drives the watchdog in ``msf_top`` and in the fast-command testbench as well.
 Its resync input is free, which covers the resync that the watchdog feeds
 back to it. Neither miter injects upsets.
 
-M10 in the collector stays waived with the argument in its row.
+M49 sets the reset value of the coefficient scrub's held double-error flag.
+The flag is read only while a write-back is pending, and a write-back is
+pending only in the cycle after a scrub read, which loads the flag. The RAM
+has no reset and is written in the reset cycle from the state before it, so
+the M49 miter assumes that both copies start alike, and asserts that the RAM
+words, the voted copies and the held words match. The flag's logic does not
+depend on the number of layers. At the small build's four layers the
+induction did not finish in 15 minutes on this machine.
+
+M64 sets the starting value of the CRC tap function to all ones. The loop that
+follows writes every tap bit, so the taps, which are constants of elaboration,
+come out the same.
+
+M10 in the collector and M56 in the strip-mask tables stay waived with the
+arguments in their rows.
+
+A copy whose catching run passes its wall-clock time-out is ended with its
+whole process group, so no hung simulator is left running.
 
 Coverage
 --------
