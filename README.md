@@ -175,14 +175,17 @@ reports them without failing. Nothing here fails CI.
   with strip pairs on the ports, so the loss rows of Results still give the
   runs with one strip per transfer, and the limit below is not yet known to
   be gone.
-- The `pairs` test (`TOP_KNOWN_FAILING`) fails on the intake RTL before the
-  even-strip and odd-strip mask tables are merged: the second strip of a pair
-  is never masked. A pair at strip 40 with strip 41 masked (small build,
-  cluster width 3) gave the cluster [40, 41], centroid 324, where the model
-  expects the single strip 40, centroid 320. The same run saw the counts of
-  `PAIRS_AT_LAST_STRIP` (21), `LATE_HITS` and `OUT_OF_WINDOW_HITS` match the
-  model. The test has not yet been run with the mask tables or in the large
-  build.
+- The `pairs` test (`TOP_KNOWN_FAILING`) fails in the small build on its own
+  DR-27 check, which requires `s_hit_ready` to fall during a burst of
+  back-to-back pairs at cluster width 1 while the other port holds a marker
+  at its head. With the burst of the test (12 pairs behind the held marker)
+  ready never falls near crossings 130 and 160. Every frame of that run
+  matches the reference model (188 frames, `PAIRS_AT_LAST_STRIP` 21 as
+  predicted). With 16 pairs in an earlier run ready fell, but crossing k + 2
+  was then force-closed with two queue drops, because a marker written
+  behind a queue filled to the ready margin (28 of 32 entries) cannot reach
+  the merge before the vote deadline. Whether the burst or the margin must
+  change is not settled. The large build's `pairs` run was not run.
 - Bandwidth limit of the small build with one strip per transfer: its two
   ports carry four layers and cannot carry every strip within its window at
   Poisson mean 6, so `make loss` failed for the small build. Over 100,000 crossings the front-end
