@@ -175,6 +175,17 @@ reports them without failing. Nothing here fails CI.
   with strip pairs on the ports, so the loss rows of Results still give the
   runs with one strip per transfer, and the limit below is not yet known to
   be gone.
+- `large:same_cell:1`, which passed before the strip-pair intake, now fails
+  its model check and is listed in `TOP_KNOWN_FAILING`. Every frame matches
+  the reference model, but `FORCED_CLOSES` reads 1 where the model expects 0:
+  a crossing near the end of the run (the count moves in crossing 857 of 864)
+  is closed at its vote deadline instead of by its markers, with no queue
+  drop. The intake now writes its entries through a registered write stage,
+  so a close marker reaches its queue at cycle 68 instead of 67, and the
+  front end sends pairs, so clusters arrive sooner. Which of the two leaves
+  this crossing's last marker past cycle 90 has not been traced. This is a
+  regression of a test that passed, not a loss of data, and it is the first
+  item to settle.
 - The `pairs` test (`TOP_KNOWN_FAILING`) fails in the small build on its own
   DR-27 check, which requires `s_hit_ready` to fall during a burst of
   back-to-back pairs at cluster width 1 while the other port holds a marker
