@@ -178,7 +178,7 @@ reports them without failing. Nothing here fails CI.
 - `large:same_cell:1`, which passed before the strip-pair intake, now fails
   its model check and is listed in `TOP_KNOWN_FAILING`. Every frame matches
   the reference model, but `FORCED_CLOSES` reads 1 where the model expects 0:
-  a crossing near the end of the run (the count moves in crossing 857 of 864)
+  a crossing near the end of the run (the count moves in crossing 857)
   is closed at its vote deadline instead of by its markers, with no queue
   drop. The intake now writes its entries through a registered write stage,
   so a close marker reaches its queue at cycle 68 instead of 67, and the
