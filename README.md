@@ -146,7 +146,7 @@ Figures come from the make targets named in each row, on the builds named.
 | Efficiency, small build | at least 98% | 99.36% (9,936 of 10,000 tracks) | `make efficiency` |
 | Fit accuracy | within 1 LSB of NumPy | worst 0.525 LSB slope, 0.500 LSB intercept over 88,072 segments of both builds | `make efficiency`, `make loss` |
 | Frames against the reference model | bit for bit | every frame of every top-level run in `make test` matches | `make test` |
-| Coverage | 90% of RTL lines and branches per build and in total, every cover point of the test plan | not measured in full, see known issues | `make test COVERAGE=1`, `make coverage` |
+| Coverage | 90% of RTL lines and branches per build and in total, every cover point of the test plan | partial run (78 data files, large top-level runs missing): lines 99.76% in each build, branches 98.21% large and 98.75% small; two cover points reached by no test, see known issues | `make test COVERAGE=1`, `make coverage` |
 | Formal proofs | the four invariants at 4 slopes by 8 intercepts | voted register corrects one upset copy in a cycle, unbounded (widths 1, 8, 13); one whole frame per crossing slot with its crossing's segment count and the alignment slots after reset and resync, unbounded by 4-induction (small build); no bank that a live crossing uses is written or copied into, and every crossing and frame header keeps the bank and epoch of its start, with applies, refused applies, resyncs and resets arriving freely, unbounded by 4-induction (4 layers, 4 slopes); every Hough cell read equals the accepted votes of its crossing, bounded to 16 cycles from reset for each of 4 lanes (8 bins) and to 5 cycles from a free state for lane 0, including saturation; 182 s with `JOBS=2` on a loaded machine (109 s of CPU) | `make formal` |
 | Synthesis, large build (RTL with the intake hit fields voted and the merge's close rule, before the per-register vote counts and the collector and voter changes) | 360 MHz on ASAP7 | 1,081,229 cells, 116,782 flops, 136 macros, worst setup slack +552 ps at the slow corner before placement, 0 of 127,308 endpoints failing, three flops for each of 2,702 voted bits in 224 voted registers | `make synth` |
 | Synthesis, reduced build | 360 MHz on ASAP7 | 211,841 cells, 31,681 flops, no macro, worst setup slack +890 ps at the slow corner before placement, 0 of 31,613 endpoints failing, three flops for each of 2,311 voted bits in 156 voted registers, 24 minutes with 4 cores | `make pnr-synth`, `make pnr-synth-report` |
@@ -324,33 +324,20 @@ reports them without failing. Nothing here fails CI.
   a single busy port loses about one cluster cycle per crossing.
 - A cluster dropped after its crossing's frame has left (possible only under
   sustained overload) is counted but flags no frame.
-- `make coverage` has not passed, because its first full run did not finish
-  in the session on a heavily loaded machine. 51 of the 64 top-level runs and
-  the voter's four unit runs finished, all passing, and over those the RTL
-  measured 87.05% of lines and 89.04% of branches in the large build, 91.12%
-  and 92.31% in the small build, and 92.11% and 93.08% together
-  (`doc/verification.rst`). The missing runs are `epoch_double`,
-  `epoch_partial`, `epoch_rewrite`, `regs`, `reset_alone` and `reset_ports`
-  of both builds, `loss` of the large build and the collector, fitter,
-  configuration, merge, decoder and I2C unit runs.
-- Cover points not hit in either build by the finished runs:
-  `c_apply_six_in_flight` (no run voted clusters of all six crossings before
-  an epoch switch after it), `c_hitbuf_overflow`, `c_apply_refused_copy`
-  and the double-error scrub points of the three tables
-  (`c_scrub_mask_double`, `c_scrub_offset_double`, `c_scrub_coef_double`).
-  The last four are expected from `epoch_double` and the configuration unit
-  test, which did not finish. No stimulus was added for the first two, so
-  `make coverage` fails for them.
-- The cover points in the intake ports (`capture_valid_reg`,
-  `latest_match`), the configuration unit (`apply_refuse`, `drain_reg`,
-  `copy_reg`), the timer (`last_phase`, `orbit_end`), the watchdog and the
-  voter lanes name internal signals, and the top-level resync point names
-  `fcmd_resync_load`. They must be renamed when the strip-pair intake, the
-  split configuration unit and the distributed `init_busy` and resync land.
-- The whole `.ci/run` with coverage has not been timed. The coverage
-  testbenches compile at `-O0`, and their top-level runs took 5 to 45 s of
-  processor time each, but on the loaded machine the two top-level builds took
-  about 33 minutes and the finished runs 26 minutes.
+- `make coverage` has not passed in full. One `.ci/run` in a fresh clone
+  built every testbench with coverage at `-O0` and ran every unit run and
+  every top-level run of the small build, but it stopped scheduling
+  large-build runs after `large:same_cell:1` failed (above), and the long
+  runs (`regs`, `reset_alone`, `reset_ports`, `epoch_partial`,
+  `epoch_rewrite`) ran ten times slower at `-O0` than at `-O1` and were
+  ended after 45 minutes. Over the 78 data files that were written, the RTL
+  measured 99.76% of lines (816 of 818) and 98.21% of branches (550 of 560)
+  in the large build and 98.75% of branches in the small build. Every cover
+  point of the test plan was hit in the small build except the two listed
+  above, and four more were not hit in the large build only because their
+  runs (`orbit_wrap`, `fcmd`, `resync`, `flood`) were never started. The
+  coverage testbenches now build at `-O1`; that build and the whole
+  `.ci/run` with it have not been timed.
 - The flood case of the merge unit test (seed 1, large build) failed in its
   coverage build because the testbench expected clusters of the force-closed
   crossing to be dropped on the flooded port alone. The interface
