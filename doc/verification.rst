@@ -778,23 +778,29 @@ output and the configuration's crossing tables.
 Results
 ~~~~~~~
 
-The target has not yet passed. Its first full attempt, on this revision with
-``JOBS=4`` on an 8-core machine shared with other builds (load average 30 to
-58), did not finish by the end of the session. The measured times are below.
+The target has not yet passed in full. One ``.ci/run`` in a fresh clone on an
+8-core machine built every testbench with coverage at ``-O0`` (the unit
+testbenches in about 8 minutes and both top-level testbenches in about 10)
+and ran every unit run and every top-level run of the small build. It
+stopped scheduling large-build runs after ``large:same_cell:1`` failed (see
+the README's known issues), and the longest runs (``regs``, ``reset_alone``,
+``reset_ports``, ``epoch_partial`` and ``epoch_rewrite``) ran about ten
+times slower at ``-O0`` than at ``-O1`` and were ended after 45 minutes. The
+coverage testbenches therefore build at ``-O1`` now, which has not been
+timed. ``scripts/coverage.py`` over the 78 data files that were written gave:
 
-==============================================  ==================================
-Step                                            Time
-==============================================  ==================================
-Small top-level testbench, coverage, ``-O0``,   310 s (Verilator 126 s, C++ 177 s)
-load average rising from 1 to 17
-Both top-level testbenches at once, load        Verilator about 15 min, then C++
-average 30 to 58                                1,095 s (large) and 1,112 s (small)
-The same C++ at ``-O1``                         not finished after 25 min
-Voter unit testbench, coverage, ``-O1``,        944 s and 954 s
-load average about 35
-Top-level runs, 24 at a time, load average      51 of 64 passed in 26 min, 5 to
-43 to 58                                        45 s of processor time each
-==============================================  ==================================
+==========  ====================  ====================
+Build       Lines                 Branches
+==========  ====================  ====================
+Large       816 of 818 (99.76%)   550 of 560 (98.21%)
+Small       816 of 818 (99.76%)   553 of 560 (98.75%)
+==========  ====================  ====================
+
+Every cover point was hit in the small build except ``c_apply_six_in_flight``
+and ``c_hitbuf_overflow``, which no test reaches. In the large build
+``c_orbit_wrap_shortest``, ``c_orbit_wrap_longest``, ``c_resync_mid_traffic``
+and ``c_queue_drop`` were not hit, because the runs that reach them in the
+small build were never started.
 
 When the session ended, 51 of the 64 top-level runs had finished and passed
 (the 13 missing are ``epoch_double``, ``epoch_partial``, ``epoch_rewrite``,
