@@ -802,30 +802,6 @@ and ``c_hitbuf_overflow``, which no test reaches. In the large build
 and ``c_queue_drop`` were not hit, because the runs that reach them in the
 small build were never started.
 
-When the session ended, 51 of the 64 top-level runs had finished and passed
-(the 13 missing are ``epoch_double``, ``epoch_partial``, ``epoch_rewrite``,
-``regs``, ``reset_alone`` and ``reset_ports`` of both builds and ``loss`` of
-the large build), and of the unit runs only the voter's four, because the
-other unit testbenches were still compiling. Scored over those 55 data files
-by ``scripts/coverage.py`` (with the constant-function rows, which need
-every file, left out), the figures are as follows. They are not a result of
-``make coverage``, which fails for the missing data.
-
-==================  ======================  ======================
-Build               Lines                   Branches
-==================  ======================  ======================
-Large               706 of 811 (87.05%)     463 of 520 (89.04%)
-Small               739 of 811 (91.12%)     480 of 520 (92.31%)
-Both builds         747 of 811 (92.11%)     484 of 520 (93.08%)
-==================  ======================  ======================
-
-Every cover point of the table was hit in both builds by those runs except
-``c_apply_six_in_flight``, ``c_apply_refused_copy``, the three
-``c_scrub_*_double`` points and ``c_hitbuf_overflow``, which none of them
-reached in either build. ``epoch_double`` should reach the refused apply in
-the copy, and the configuration unit test the double errors, but they did
-not run. No finished run reached the other two.
-
 Formal
 ------
 
