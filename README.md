@@ -175,17 +175,20 @@ reports them without failing. Nothing here fails CI.
   with strip pairs on the ports, so the loss rows of Results still give the
   runs with one strip per transfer, and the limit below is not yet known to
   be gone.
-- `large:same_cell:1`, which passed before the strip-pair intake, now fails
-  its model check and is listed in `TOP_KNOWN_FAILING`. Every frame matches
-  the reference model, but `FORCED_CLOSES` reads 1 where the model expects 0:
-  a crossing near the end of the run (the count moves in crossing 857)
-  is closed at its vote deadline instead of by its markers, with no queue
-  drop. The intake now writes its entries through a registered write stage,
-  so a close marker reaches its queue at cycle 68 instead of 67, and the
-  front end sends pairs, so clusters arrive sooner. Which of the two leaves
-  this crossing's last marker past cycle 90 has not been traced. This is a
-  regression of a test that passed, not a loss of data, and it is the first
-  item to settle.
+- `large:same_cell:1` and `large:epoch_rewrite:1`, which passed before this
+  revision, now fail their model checks and are listed in
+  `TOP_KNOWN_FAILING`. In each, every frame matches the reference model, but
+  `FORCED_CLOSES` reads 1 where the model expects 0: one crossing is closed
+  at its vote deadline instead of by its markers, with no queue drop (the
+  count moves in crossing 857 of `same_cell` and in crossing 522 of the
+  32,000 crossings of `epoch_rewrite`). The revision brought three changes
+  that can move a close marker: the intake writes its entries through a
+  registered write stage, so a marker reaches its queue at cycle 68 instead
+  of 67; the front end sends pairs, so clusters arrive sooner; and the merge
+  reads `init_busy` and the resync from its own voted copies. Which of them
+  leaves the crossing's last marker past cycle 90 has not been traced. This
+  is a regression of tests that passed, not a loss of data, and it is the
+  first item to settle.
 - The `pairs` test (`TOP_KNOWN_FAILING`) fails in the small build on its own
   DR-27 check, which requires `s_hit_ready` to fall during a burst of
   back-to-back pairs at cluster width 1 while the other port holds a marker
