@@ -219,8 +219,13 @@ reports them without failing. Nothing here fails CI.
   the RTL before every unit counted its corrected registers, the collector
   voted its close, bank, crossing and overflow registers, the voter began to
   repeat a dropped sweep and `ECC_UNCORRECTABLE` counted every scrub read.
-  Those changes are not timed. No build has been placed or routed, so wire
-  delay is not in the figures.
+  Those changes, and the strip-pair intake, the even-strip and odd-strip mask
+  tables, the split configuration unit, the voted fan-out copies and the
+  two-cycle table write, are not timed. No build has been placed or routed,
+  so wire delay is not in the figures.
+- `rtl/msf_top.v` (700 lines of logic, mostly instances and wiring) and
+  `rtl/msf_fitter.v` (637) are past the house limit of about 600 lines of
+  logic per file. The configuration unit's files are all below it.
 - The voted copies that carry `init_busy` and the resync to each unit and to
   each group of eight voter and collector lanes have not been synthesized,
   so their effect on the worst paths (`init_busy` to the voter's visit
@@ -365,16 +370,21 @@ reports them without failing. Nothing here fails CI.
   counterexample only on copies with initialization shortened to 4 crossings,
   and the short drain failed a helper invariant there, not the bank-write
   check itself.
-- The Hough cell checker (`msf_voter_cell_checker`) and the epoch checker's
-  concurrent assertions of the epoch proof are bound in every top-level test,
-  but they have run only in the top-level runs listed in the Formal section
-  of `doc/verification.rst`, built with `SIM_OPT=-O0`. `make test` has not
-  been run with them.
 - The framer's word select reads past the nine frame words for phase values 9
   to 15, which the timer never produces. The formal runs replace the X that
   this gives with a free value.
 - The large build holds 117,050 flops (`make synth`, table in `doc/design.rst`),
   against the architecture's estimate of 52,000 for the flop arrays, which
   make up about 54,000 of them.
-- A CI run takes well over its ten-minute aim, mostly in building the
-  top-level testbenches.
+- The whole `.ci/run` has not been timed on this revision, and it is
+  expected past its 60-minute aim (its limit is 120 minutes). Measured here
+  on a machine shared with other builds: `make mutants` 1,951 s with
+  `JOBS=6`, `make mutants-prove` 145 s, `make formal` 150 s, lint 41 s. The
+  coverage testbenches build at `-O1`, where one C++ file of the top-level
+  testbench takes about 20 minutes to compile, and the longest top-level
+  run (`regs`) takes several minutes after that.
+- The Hough cell checker and the epoch assertions have run, bound in every
+  top-level testbench, in every run of `make test` of the small build and in
+  the large-build runs of this revision, all passing apart from the known
+  failing runs above. Not every large run of `make test COVERAGE=1` has run
+  with them in one piece.
