@@ -383,8 +383,9 @@ reports them without failing. Nothing here fails CI.
   coverage testbenches build at `-O1`, where one C++ file of the top-level
   testbench takes about 20 minutes to compile, and the longest top-level
   run (`regs`) takes several minutes after that.
-- The Hough cell checker and the epoch assertions have run, bound in every
-  top-level testbench, in every run of `make test` of the small build and in
-  the large-build runs of this revision, all passing apart from the known
-  failing runs above. Not every large run of `make test COVERAGE=1` has run
-  with them in one piece.
+- The Hough cell checker and the epoch assertions, bound in every top-level
+  testbench, have run in every top-level run of `make test` of this RTL,
+  all passing apart from the known failing runs above, but not in one
+  `make test`: the small-build runs and part of the large-build runs came
+  from the stopped `.ci/run` (coverage build at `-O0`), and the other
+  large-build runs, `random` and `epoch_rewrite` from a plain build.
