@@ -17,14 +17,19 @@ LARGE_F := rtl/msf_large.f
 SMALL_F := rtl/msf_small.f
 SMALL_PARAMS := -GNUM_LAYERS=4 -GNUM_STRIPS=256 -GNUM_PORTS=2 -GNUM_SLOPES=32 \
                 -GNUM_BINS=64 -GNUM_SEGMENTS=2 -GLINK_W=16 -GHB_SLOTS=12
-# C++ optimization of the simulators. Planted-fault runs build many copies and
-# use -O0, which compiles several times faster. Coverage builds keep -O1,
-# because the longest top-level runs take several times longer at -O0 than
-# the build saves.
+# C++ optimization of the simulators. Hot files (evaluation) take SIM_OPT and
+# cold files (construction, initial blocks, coverage set-up) take
+# SIM_OPT_SLOW. They go through Verilator's own OPT_FAST and OPT_SLOW, because
+# a level given with -CFLAGS would override both. The cold file of the large
+# top-level coverage build holds one function of about 30,000 lines, which
+# takes over an hour to compile at -O1. Planted-fault runs build many copies
+# and use -O0 throughout.
 COVERAGE ?= 0
 SIM_OPT ?= -O1
+SIM_OPT_SLOW ?= -O0
 VERILATOR_TB := --binary --timing --assert -Wno-fatal -Irtl --x-assign unique --x-initial unique \
-                -O2 -CFLAGS $(SIM_OPT) --build-jobs $(JOBS)
+                -O2 -MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT) OPT_SLOW=$(SIM_OPT_SLOW)" \
+                --build-jobs $(JOBS)
 
 # With COVERAGE=1 the testbenches are built with line, branch and user
 # coverage under their own folder, and every run writes its own data file,
