@@ -1,5 +1,8 @@
 // SECDED code model for table deposits
 
+// Keep testbench code out of the RTL coverage
+/* verilator coverage_off */
+
 package msf_ecc_pkg;
 
   localparam int MaxDataW = 128;
@@ -59,3 +62,5 @@ package msf_ecc_pkg;
   endfunction
 
 endpackage
+
+/* verilator coverage_on */

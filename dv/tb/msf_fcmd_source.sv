@@ -1,5 +1,8 @@
 // Fast-command source model
 
+// Keep testbench code out of the RTL coverage
+/* verilator coverage_off */
+
 module msf_fcmd_source (
     input             clk,
     input             rst,
@@ -89,3 +92,5 @@ module msf_fcmd_source (
   end
 
 endmodule
+
+/* verilator coverage_on */

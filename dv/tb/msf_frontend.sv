@@ -1,5 +1,8 @@
 // Chamber front-end model
 
+// Keep testbench code out of the RTL coverage
+/* verilator coverage_off */
+
 module msf_frontend #(
     parameter integer NUM_LAYERS = 8,
     parameter integer NUM_PORTS = 4,
@@ -93,41 +96,55 @@ module msf_frontend #(
   // The replay follows the same choice as the driver below, so it is exact while the
   // block keeps ready high. It also leaves the strips it sends late in replay_late_strips.
   function automatic int replay_misses(int port);
+    return replay_port(layer_queue[2*port], layer_queue[2*port+1], started[2*port],
+                       started[2*port+1], next_strip[2*port], next_strip[2*port+1],
+                       rst ? -1 : current_layer[port] - 2 * port, int'(cycle_count),
+                       replay_late_strips);
+  endfunction
+
+  // Replay the two layer queues of one port from cycle now
+  // It takes the port's state as arguments and is kept out of line, because push_cluster calls
+  // it three times and is itself inlined into every test that sends a cluster.
+  function automatic int replay_port(cluster_t queue_0[$], cluster_t queue_1[$], bit started_0,
+                                     bit started_1, int next_0, int next_1, int presented,
+                                     int now, output int late_strips_out);
+    /*verilator no_inline_task*/
     cluster_t items[$];
     int item_layer[$];
     int strips_left[$];
     bit item_started[$];
-    int now = int'(cycle_count);
     int misses = 0;
     int remaining = 0;
     int chosen;
     int earliest;
     int carried;
-    replay_late_strips = 0;
+    late_strips_out = 0;
 
     // Copy the queues of the port's layers
-    for (int local_layer = 0; local_layer < 2; local_layer++) begin
-      int layer = 2 * port + local_layer;
-      if (layer >= NUM_LAYERS) continue;
-      foreach (layer_queue[layer][i]) begin
-        items.push_back(layer_queue[layer][i]);
-        item_layer.push_back(layer);
-        item_started.push_back(i == 0 && started[layer]);
-        strips_left.push_back((i == 0 && started[layer]) ?
-                                  layer_queue[layer][i].last_strip - next_strip[layer] + 1 :
-                                  layer_queue[layer][i].last_strip -
-                                  layer_queue[layer][i].first_strip + 1);
-        remaining++;
-      end
+    foreach (queue_0[i]) begin
+      items.push_back(queue_0[i]);
+      item_layer.push_back(0);
+      item_started.push_back(i == 0 && started_0);
+      strips_left.push_back((i == 0 && started_0) ? queue_0[i].last_strip - next_0 + 1 :
+                                queue_0[i].last_strip - queue_0[i].first_strip + 1);
+      remaining++;
+    end
+    foreach (queue_1[i]) begin
+      items.push_back(queue_1[i]);
+      item_layer.push_back(1);
+      item_started.push_back(i == 0 && started_1);
+      strips_left.push_back((i == 0 && started_1) ? queue_1[i].last_strip - next_1 + 1 :
+                                queue_1[i].last_strip - queue_1[i].first_strip + 1);
+      remaining++;
     end
 
     // Retire the transfer presented in this cycle
-    if (!rst && current_layer[port] >= 0) begin
+    if (presented >= 0) begin
       foreach (items[i]) begin
-        if (item_layer[i] == current_layer[port] && item_started[i]) begin
+        if (item_layer[i] == presented && item_started[i]) begin
           carried = (strips_left[i] > 1) ? 2 : 1;
           strips_left[i] -= carried;
-          if (on_time(items[i]) && now > items[i].deadline) replay_late_strips += carried;
+          if (on_time(items[i]) && now > items[i].deadline) late_strips_out += carried;
           if (strips_left[i] == 0) begin
             remaining--;
             item_started[i] = 0;
@@ -163,7 +180,7 @@ module msf_frontend #(
       item_started[chosen] = 1;
       carried = (strips_left[chosen] > 1) ? 2 : 1;
       strips_left[chosen] -= carried;
-      if (on_time(items[chosen]) && now > items[chosen].deadline) replay_late_strips += carried;
+      if (on_time(items[chosen]) && now > items[chosen].deadline) late_strips_out += carried;
       if (strips_left[chosen] == 0) begin
         remaining--;
         item_started[chosen] = 0;
@@ -174,41 +191,57 @@ module msf_frontend #(
   endfunction
 
   // Tell whether no order at all can meet a deadline of a port
+  function automatic bit beyond_bandwidth(int port, int deadline, bit keep_arrivals);
+    return port_beyond_bandwidth(layer_queue[2*port], layer_queue[2*port+1], started[2*port],
+                                 started[2*port+1], next_strip[2*port], next_strip[2*port+1],
+                                 int'(cycle_count), deadline, keep_arrivals);
+  endfunction
+
   // Every interval from a possible start to the deadline must hold the transfers that can start
   // in it and are due by the deadline. A transfer starts no earlier than its own crossing, or with
   // keep_arrivals no earlier than its cluster's release. Failing that bound is independent of
   // the order the model picks and of the rule that keeps a cluster's strips together.
-  function automatic bit beyond_bandwidth(int port, int deadline, bit keep_arrivals);
-    int now = int'(cycle_count);
+  function automatic bit port_beyond_bandwidth(cluster_t queue_0[$], cluster_t queue_1[$],
+                                               bit started_0, bit started_1, int next_0,
+                                               int next_1, int now, int deadline,
+                                               bit keep_arrivals);
+    /*verilator no_inline_task*/
+    cluster_t items[$];
+    bit item_started[$];
+    int item_next[$];
     int starts[$];
     int demand;
     int left;
     int start;
+
+    // Gather both layers
+    foreach (queue_0[i]) begin
+      items.push_back(queue_0[i]);
+      item_started.push_back(i == 0 && started_0);
+      item_next.push_back(next_0);
+    end
+    foreach (queue_1[i]) begin
+      items.push_back(queue_1[i]);
+      item_started.push_back(i == 0 && started_1);
+      item_next.push_back(next_1);
+    end
+
+    // Check every interval
     starts.push_back(now);
-    for (int local_layer = 0; local_layer < 2; local_layer++) begin
-      int layer = 2 * port + local_layer;
-      if (layer >= NUM_LAYERS) continue;
-      foreach (layer_queue[layer][i]) begin
-        start = keep_arrivals ? layer_queue[layer][i].release_cycle :
-            layer_queue[layer][i].deadline - WindowLast;
-        if (start > now) starts.push_back(start);
-      end
+    foreach (items[i]) begin
+      start = keep_arrivals ? items[i].release_cycle : items[i].deadline - WindowLast;
+      if (start > now) starts.push_back(start);
     end
     foreach (starts[k]) begin
       demand = 0;
-      for (int local_layer = 0; local_layer < 2; local_layer++) begin
-        int layer = 2 * port + local_layer;
-        if (layer >= NUM_LAYERS) continue;
-        foreach (layer_queue[layer][i]) begin
-          cluster_t item = layer_queue[layer][i];
-          if (!on_time(item) || item.deadline > deadline) continue;
-          start = keep_arrivals ? item.release_cycle : item.deadline - WindowLast;
-          if (start < now || (i == 0 && started[layer])) start = now;
-          if (start < starts[k]) continue;
-          left = (i == 0 && started[layer]) ?
-              transfers_for(item.last_strip - next_strip[layer] + 1) : cluster_transfers(item);
-          demand += left;
-        end
+      foreach (items[i]) begin
+        if (!on_time(items[i]) || items[i].deadline > deadline) continue;
+        start = keep_arrivals ? items[i].release_cycle : items[i].deadline - WindowLast;
+        if (start < now || item_started[i]) start = now;
+        if (start < starts[k]) continue;
+        left = item_started[i] ? transfers_for(items[i].last_strip - item_next[i] + 1) :
+            cluster_transfers(items[i]);
+        demand += left;
       end
       if (demand > deadline - starts[k] + 1) return 1;
     end
@@ -455,3 +488,5 @@ module msf_frontend #(
   end
 
 endmodule
+
+/* verilator coverage_on */

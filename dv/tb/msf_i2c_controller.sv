@@ -1,5 +1,8 @@
 // I2C controller model
 
+// Keep testbench code out of the RTL coverage
+/* verilator coverage_off */
+
 module msf_i2c_controller #(
     parameter bit [6:0] TARGET_ADDRESS = 7'h2A
 ) (
@@ -499,3 +502,5 @@ module msf_i2c_controller #(
   endtask
 
 endmodule
+
+/* verilator coverage_on */

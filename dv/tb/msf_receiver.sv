@@ -1,5 +1,8 @@
 // Back-end receiver model
 
+// Keep testbench code out of the RTL coverage
+/* verilator coverage_off */
+
 module msf_receiver #(
     parameter integer LINK_W = 32,
     parameter integer NUM_SEGMENTS = 4
@@ -235,3 +238,5 @@ module msf_receiver #(
   end
 
 endmodule
+
+/* verilator coverage_on */

@@ -1,5 +1,8 @@
 // Top-level testbench shared items
 
+// Keep testbench code out of the RTL coverage
+/* verilator coverage_off */
+
 package msf_tb_pkg;
 
   // Run log and error tally
@@ -44,3 +47,5 @@ package msf_tb_pkg;
   endfunction
 
 endpackage
+
+/* verilator coverage_on */

@@ -1,5 +1,8 @@
 // Testbench upset injector
 
+// Keep testbench code out of the RTL coverage
+/* verilator coverage_off */
+
 `include "msf_defs.vh"
 
 package msf_upset_pkg;
@@ -1924,3 +1927,5 @@ module msf_upset #(
   endtask
 
 endmodule
+
+/* verilator coverage_on */

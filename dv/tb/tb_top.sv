@@ -1,5 +1,8 @@
 // Medway-SF top-level testbench
 
+// Keep testbench code out of the RTL coverage
+/* verilator coverage_off */
+
 module tb_top #(
     parameter integer NUM_LAYERS = 8,
     parameter integer NUM_STRIPS = 512,
@@ -2654,3 +2657,5 @@ module tb_top #(
   end
 
 endmodule
+
+/* verilator coverage_on */
