@@ -3,8 +3,10 @@
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -34,6 +36,20 @@ def read_option(config, name):
     return match.group(1) if match else None
 
 
+def stop_group(process):
+    """End a process and everything it started."""
+    for sig in (signal.SIGTERM, signal.SIGKILL):
+        try:
+            os.killpg(process.pid, sig)
+        except ProcessLookupError:
+            return
+        try:
+            process.wait(timeout=10)
+            return
+        except subprocess.TimeoutExpired:
+            continue
+
+
 def run_task(sby_file, task, build, timeout):
     name = sby_file.stem + ("_" + task if task else "")
     workdir = (build / name).resolve()
@@ -41,15 +57,19 @@ def run_task(sby_file, task, build, timeout):
     if task:
         command.append(task)
 
-    # Run the proof, keeping the tool's own log in its work folder
+    # Run the proof in its own process group, keeping the tool's own log in its work folder
     start = time.monotonic()
     try:
-        subprocess.run(command, cwd=sby_file.parent, stdout=subprocess.DEVNULL,
-                       stderr=subprocess.STDOUT, timeout=timeout, check=False)
-    except subprocess.TimeoutExpired:
-        return name, "TIMEOUT", "no result within %d s" % timeout, time.monotonic() - start
+        process = subprocess.Popen(command, cwd=sby_file.parent, stdout=subprocess.DEVNULL,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
     except OSError as error:
         return name, "ERROR", "sby did not start: %s" % error, time.monotonic() - start
+    try:
+        process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        # End the solvers with sby, because they would go on running after it
+        stop_group(process)
+        return name, "TIMEOUT", "no result within %d s" % timeout, time.monotonic() - start
     seconds = time.monotonic() - start
 
     # Take the verdict from the status file and the depth from the expanded config

@@ -5,28 +5,19 @@ lane0
 lane1
 lane2
 lane3
-start0
-saturate0
 
 [options]
-mode bmc
-lane0: depth 16
-lane1: depth 16
-lane2: depth 16
-lane3: depth 16
-start0: depth 5
-saturate0: depth 5
+mode prove
+depth 5
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 lane0: read_slang -G CHECK_LANE=0 --top formal_voter formal_voter.sv msf_voter.v msf_voter_lane.v msf_ram_1r1w.v msf_secded_enc.v msf_secded_dec.v msf_tmr_reg.v msf_tmr_copy.v msf_count_ones.v
 lane1: read_slang -G CHECK_LANE=1 --top formal_voter formal_voter.sv msf_voter.v msf_voter_lane.v msf_ram_1r1w.v msf_secded_enc.v msf_secded_dec.v msf_tmr_reg.v msf_tmr_copy.v msf_count_ones.v
 lane2: read_slang -G CHECK_LANE=2 --top formal_voter formal_voter.sv msf_voter.v msf_voter_lane.v msf_ram_1r1w.v msf_secded_enc.v msf_secded_dec.v msf_tmr_reg.v msf_tmr_copy.v msf_count_ones.v
 lane3: read_slang -G CHECK_LANE=3 --top formal_voter formal_voter.sv msf_voter.v msf_voter_lane.v msf_ram_1r1w.v msf_secded_enc.v msf_secded_dec.v msf_tmr_reg.v msf_tmr_copy.v msf_count_ones.v
-start0: read_slang -G CHECK_LANE=0 -G FREE_START=1 --top formal_voter formal_voter.sv msf_voter.v msf_voter_lane.v msf_ram_1r1w.v msf_secded_enc.v msf_secded_dec.v msf_tmr_reg.v msf_tmr_copy.v msf_count_ones.v
-saturate0: read_slang -G CHECK_LANE=0 -G FREE_START=1 -G FREE_CELL=1 --top formal_voter formal_voter.sv msf_voter.v msf_voter_lane.v msf_ram_1r1w.v msf_secded_enc.v msf_secded_dec.v msf_tmr_reg.v msf_tmr_copy.v msf_count_ones.v
 prep -top formal_voter
 memory_map
 opt -fast
