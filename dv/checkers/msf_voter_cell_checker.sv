@@ -6,7 +6,8 @@ module msf_voter_cell_checker #(
     parameter LAYER_W = 3,
     parameter CENT_W = 12,
     parameter OFFSET_W = 13,
-    parameter BIN_W = 7
+    parameter BIN_W = 7,
+    parameter WORD_W = 8 * (8 + NUM_LAYERS)
 ) (
     input                  clk,
     input                  rst,
@@ -25,7 +26,11 @@ module msf_voter_cell_checker #(
     input                  modify_cell_good,
     input [NUM_LAYERS-1:0] old_mask,
     input [           2:0] old_count,
-    input [           1:0] pipe_errors
+    input [           1:0] pipe_errors,
+    input                  write_enable,
+    input [     BIN_W-1:0] write_addr,
+    input [    WORD_W-1:0] write_data,
+    input [    WORD_W-1:0] base_word
 );
 
   localparam NUM_BANKS = 8;
@@ -131,7 +136,32 @@ module msf_voter_cell_checker #(
     end
   end
 
-  wire modify_vote = modify_valid && (modify_kind == 2'd0);
+  wire               modify_vote = modify_valid && (modify_kind == 2'd0);
+
+  // Keep the last RAM write
+  logic              last_write_enable;
+  logic [ BIN_W-1:0] last_write_addr;
+  logic [WORD_W-1:0] last_write_data;
+
+  always_ff @(posedge clk) begin
+    last_write_enable <= !rst && write_enable;
+    last_write_addr   <= write_addr;
+    last_write_data   <= write_data;
+  end
+
+  wire write_same_word = write_enable && write_addr == modify_addr;
+  wire last_write_same_word = last_write_enable && last_write_addr == modify_addr;
+
+  // Take the word being written at distance one and the word written a cycle ago at distance two
+  a_forward_one :
+  assert property (@(posedge clk) disable iff (rst || upset)
+      modify_valid && write_same_word |-> base_word == write_data)
+  else $error("voter cell: bin %0d not forwarded from the write stage", modify_addr);
+
+  a_forward_two :
+  assert property (@(posedge clk) disable iff (rst || upset)
+      modify_valid && !write_same_word && last_write_same_word |-> base_word == last_write_data)
+  else $error("voter cell: bin %0d not forwarded from the word written a cycle ago", modify_addr);
 
   // Every accepted vote reaches the modify stage two cycles later, at its own cell
   a_vote_reaches_cell :
@@ -174,7 +204,8 @@ bind msf_voter_lane msf_voter_cell_checker #(
     .LAYER_W(LAYER_W),
     .CENT_W(CENT_W),
     .OFFSET_W(OFFSET_W),
-    .BIN_W(BIN_W)
+    .BIN_W(BIN_W),
+    .WORD_W(WORD_W)
 ) u_cell_checker (
     .clk(clk),
     .rst(rst),
@@ -193,5 +224,9 @@ bind msf_voter_lane msf_voter_cell_checker #(
     .modify_cell_good(vote_cell_good),
     .old_mask(old_mask),
     .old_count(old_count),
-    .pipe_errors(pipe_errors)
+    .pipe_errors(pipe_errors),
+    .write_enable(write_enable),
+    .write_addr(write_addr_reg),
+    .write_data(write_data_reg),
+    .base_word(base_word)
 );
