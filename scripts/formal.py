@@ -85,6 +85,8 @@ def run_task(sby_file, task, build, timeout):
         what = "unbounded, k-induction of depth %s" % depth
     elif mode == "bmc":
         what = "bounded, depth %s" % depth
+    elif mode == "cover":
+        what = "every cover reached within %s steps" % depth
     else:
         what = "mode %s, depth %s" % (mode, depth)
     return name, status, what, seconds

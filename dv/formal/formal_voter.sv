@@ -465,11 +465,14 @@ module formal_voter #(
     end
   end
 
-  // Show that the environment reaches closes, resyncs, saturation and the clearing sweep
+  // Show that the environment reaches closes, resyncs, forwarding, saturation and the clearing sweep
   always @(*) begin
     if (!rst) begin
       cover (s_close_valid);
       cover (resync_load && modify_hit);
+      cover (modify_hit && u_voter.gen_lane[CHECK_LANE].u_lane.modify_forward_write_reg);
+      cover (modify_hit && u_voter.gen_lane[CHECK_LANE].u_lane.modify_forward_hold_reg &&
+             !write_same_word);
       cover (modify_hit && modify_old_count == 3'd7);
       cover (watch_stale && sweep_in_read && after_dirty);
     end

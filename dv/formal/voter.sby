@@ -5,10 +5,13 @@ lane0
 lane1
 lane2
 lane3
+cover
 
 [options]
-mode prove
-depth 5
+lane0 lane1 lane2 lane3: mode prove
+lane0 lane1 lane2 lane3: depth 5
+cover: mode cover
+cover: depth 75
 
 [engines]
 smtbmc yices
@@ -18,6 +21,7 @@ lane0: read_slang -G CHECK_LANE=0 --top formal_voter formal_voter.sv msf_voter.v
 lane1: read_slang -G CHECK_LANE=1 --top formal_voter formal_voter.sv msf_voter.v msf_voter_lane.v msf_ram_1r1w.v msf_secded_enc.v msf_secded_dec.v msf_tmr_reg.v msf_tmr_copy.v msf_count_ones.v
 lane2: read_slang -G CHECK_LANE=2 --top formal_voter formal_voter.sv msf_voter.v msf_voter_lane.v msf_ram_1r1w.v msf_secded_enc.v msf_secded_dec.v msf_tmr_reg.v msf_tmr_copy.v msf_count_ones.v
 lane3: read_slang -G CHECK_LANE=3 --top formal_voter formal_voter.sv msf_voter.v msf_voter_lane.v msf_ram_1r1w.v msf_secded_enc.v msf_secded_dec.v msf_tmr_reg.v msf_tmr_copy.v msf_count_ones.v
+cover: read_slang -G CHECK_LANE=0 --top formal_voter formal_voter.sv msf_voter.v msf_voter_lane.v msf_ram_1r1w.v msf_secded_enc.v msf_secded_dec.v msf_tmr_reg.v msf_tmr_copy.v msf_count_ones.v
 prep -top formal_voter
 memory_map
 opt -fast
