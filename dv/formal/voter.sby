@@ -8,8 +8,14 @@ lane3
 cover
 
 [options]
-lane0 lane1 lane2 lane3: mode prove
-lane0 lane1 lane2 lane3: depth 5
+lane0: mode prove
+lane0: depth 5
+lane1: mode prove
+lane1: depth 5
+lane2: mode prove
+lane2: depth 5
+lane3: mode prove
+lane3: depth 5
 cover: mode cover
 cover: depth 75
 
