@@ -812,34 +812,36 @@ that feeds them, and checks immediate assertions. Yosys reads the sources with
 its built-in slang front end. ``scripts/formal.py`` runs every task of every
 ``.sby`` file, ``JOBS`` tasks at a time, and prints the result, the depth and
 the run time of each. A proof that fails, errors or stays undecided fails
-the target, and ``.ci/run`` runs it.
+the target, and so does a task still running after 600 s, which is ended
+together with its solvers. ``.ci/run`` runs the target.
 
 ==========  ==========================  =====================  ===========  =============================
 Proof       Units and parameters        Result                 Time         Left out
 ==========  ==========================  =====================  ===========  =============================
-``tmr``     ``msf_tmr_reg``, widths     unbounded,             2 s          two upset copies
+``tmr``     ``msf_tmr_reg``, widths     unbounded,             1 s          two upset copies
             1, 8 and 13                 2-induction
-``framer``  ``msf_timer`` and           unbounded,             23 s         the CRC value, fit results
+``framer``  ``msf_timer`` and           unbounded,             13 s         the CRC value, fit results
             ``msf_framer`` of the       4-induction                         outside the fitter budget
             small build
-``epoch``   ``msf_timer``,              unbounded,             62 s         datapath table reads, scrub
+``epoch``   ``msf_timer``,              unbounded,             27 s         datapath table reads, scrub
             ``msf_fcmd``,               4-induction                         write-backs, the I2C target,
             ``msf_config`` (4 layers,                                       upsets
             128 strips, 2 ports,
             4 slopes) and
             ``msf_framer``
-``voter``   ``msf_voter`` with 4        bounded, 16 cycles     30 to 37 s,  resync, offset decoding, the
-            slopes, 8 bins, 2 layers,   from reset (tasks      48 s and     tag lifetime, the sweep
-            32 strips                   ``lane0`` to           56 s         pacing
-                                        ``lane3``), 5 cycles
-                                        from a free state
-                                        (``start0``,
-                                        ``saturate0``)
+``voter``   ``msf_voter`` with 4        unbounded,             89 to        offset decoding, intercept
+            slopes, 8 bins, 2 layers,   5-induction (tasks     106 s,       arithmetic, a merge that
+            32 strips                   ``lane0`` to           162 s        stops closing, upsets
+                                        ``lane3``), every
+                                        cover within 75
+                                        cycles (``cover``)
 ==========  ==========================  =====================  ===========  =============================
 
 Times are wall-clock seconds per task as printed by ``make formal JOBS=2``
-on a shared machine. The whole target took 182 s at a load average of about
-40 on its 8 cores, and its tasks used 109 s of CPU time in all.
+on a shared machine. The whole target took 375 s at a load average of about
+27 on its 8 cores, and 401 s of user CPU time. With ``JOBS=8`` every task
+runs at once, so the target should take about as long as its longest task
+(``voter`` task ``cover``), but that was not measured.
 
 Voting. From any state in which two of the three copies agree, and with any
 input, every copy holds the next value one cycle later: the reset value in
@@ -927,50 +929,75 @@ cluster entering the voter and every coefficient read of the fitter. The
 scrub write-backs are left out because they rewrite a word with its own
 corrected value, and no upsets are injected.
 
-Hough cell. The voter runs through a reset and an initialization of 8 cycles
-(instead of 64 crossings, which clears the same 8 words), then takes
-clusters under the merge contract: closes in order, clusters of the 8
-crossings after the last close, none in a stalled cycle and none with its own
-close. One cell of each lane, chosen by the solver as a 7-bit crossing and a
-bin, is followed. A vote counts as accepted when it leaves the read stage
-for the modify stage. The reference holds the layer mask and the count,
-saturating at 7, of the accepted votes of that crossing on that cell. The
-proof checks that every vote of the cell reaches the modify stage and no
-other vote does, that the cell it reads equals the reference before the vote,
-and that the cell it writes equals the reference after it. Each lane is its
-own task, because checking one lane leaves the RAM of the others outside the
-proof.
+Hough cell. The voter runs from reset through an initialization of 8 cycles
+(instead of 64 crossings, which clears the same 8 words) and then without
+end. The wrapper counts crossings and phases, with crossing 64 the first live
+one as after a reset, and drives the voter as the merge and the timer do:
 
-The bound of 16 cycles leaves 5 cluster cycles after initialization whose
-reads fall inside it, enough for votes on one cell at distances one to three
-and votes of two crossings on one word. The sweep credit starts at zero after
-initialization, so ``start0`` starts lane 0 after initialization from a free
-state: every RAM word, the sweep credit and address and the voted registers
-are free, the copies of the lane groups equal the central controls, the lane
-pipeline is empty and no cell holds a live vote of the watched crossing. Its bound of 5 cycles covers a sweep followed by votes on
-its word at distances one and two. ``saturate0`` starts in the same way, but
-lets the watched cell hold any mask and count of its crossing, which must
-then be open, and starts the reference from that cell, so votes at counts 6
-and 7 and the saturation are inside its bound. The solver time grows about
-threefold per cycle past these depths. The proof fixes the offsets (-48 to
-80 eighth-strips by item) and the first live crossing (64), runs without
-resync, and leaves the intercept arithmetic and the offset decoding to
-simulation.
+* crossings close in order, each no earlier than phase 0 of n + 7, when its
+  window has closed, and no later than phase 0 of n + 10, its vote deadline;
+* a cluster belongs to a crossing that has started and is one to eight past
+  the last close, and it never comes in the cycle after a stall or with the
+  close of its own crossing;
+* a resync can be announced in any phase 7, during initialization as well,
+  and acts in phase 8.
 
-The cell proof is not unbounded and does not reach a tag lifetime. A cell's
-tag comes back after 128 crossings (1,152 cycles), and neither the tag width
-nor the sweep period is a parameter of the RTL, so a bound that covers it
-cannot be reached. An unbounded proof would need an environment that paces
-the close stream by the crossing schedule, because the sweep judges staleness
-against the closes, and an invariant that every word is swept within the tag
-lifetime. Under the merge contract alone closes can arrive every cycle, and a
-crossing 128 crossings later could then vote before its cell was swept.
+One cell of the lane under test is followed, chosen by the solver as a 7-bit
+crossing number and a bin. A vote counts as accepted when it leaves the read
+stage for the modify stage. The reference holds the layer mask and the count,
+saturating at 7, of the accepted votes of the latest crossing with that
+number. It is emptied at a resync and whenever that crossing is more than
+eight past the last close, which always happens before the crossing can vote
+again. The proof checks that every vote of the cell reaches the modify stage
+and no other vote does, that the cell it reads equals the reference before
+the vote, and that the cell it writes equals the reference after it. Each
+lane is its own task (``lane0`` to ``lane3``), because checking one lane
+leaves the RAM of the others outside the proof.
+
+Each task closes by 5-induction with these helper invariants:
+
+* the word that the modify stage updates is the word being written in the
+  same cycle (distance one), the held copy of the word written in the cycle
+  before (distance two), or else the RAM word;
+* the watched cell, as it will stand once the modify and write stages are
+  done, equals the reference while its crossing is one to eight past the last
+  close (outside the resync cycle), and it is empty while the crossing has not
+  started or is 9 to 16 past the last close;
+* while the crossing is closed and the cell still holds votes, the sweep
+  clears the cell before the crossing number can open again;
+* initialization visits the words in address order and empties the watched
+  cell, the wrapper's crossing, close and resync registers equal the voter's,
+  every voted register agrees with its copies, and no stage check fails.
+
+The third invariant compares two counts of cycles. Even with a vote in every
+cycle that the stall allows, the sweep issues the n-th word from its visit
+address within 4 (64 - credit + n) - tick - 2 cycles. This bound is exact
+over every credit, tick and stall state the voter can reach, and it falls by
+at least one in every cycle. A crossing number opens again at the earliest by
+a resync in phase 8 of the crossing 16 before it, and the cycles until then
+fall by exactly one in every cycle, whatever the closes do. At 8 bins the sweep
+clears a cell within 287 cycles, and a crossing that has just closed cannot
+open again for 909 cycles, so the proof needs neither the tag width nor the
+sweep period as a parameter.
+
+The task ``cover`` shows that these assumptions leave the voter room to work.
+From reset it reaches, within 75 cycles, a close, a watched vote dropped by a
+resync, watched votes forwarded at distances one and two, a vote into a
+saturated cell, and a sweep about to clear a closed cell that holds votes.
+
+The proof fixes the offsets (-48 to 80 eighth-strips by item) and leaves the
+intercept arithmetic and the offset decoding to simulation. It assumes that
+every crossing closes by its vote deadline, which the merge guarantees unless
+its close decision is forced low, as in the watchdog tests, and it injects no
+upsets.
 
 The properties also run as concurrent assertions in Verilator, listed
 below. These have no concurrent form: the framer's check that the frame
 register holds the frame assembled in phase 7 and that the slots after a
 resync are alignment slots, the cell proof's check of the written cell, which
-follows from the read and the vote, the epoch proof's check of the banked
+follows from the read and the vote, its check that a word read without
+forwarding equals the RAM word, because the upset tests flip RAM bits, the
+epoch proof's check of the banked
 registers by value, because the testbench deposits configuration bytes
 directly, and the helper invariants of the induction.
 
@@ -994,7 +1021,8 @@ Proof           Checker and assertions                Run in
                 ``a_header_epoch``
 ``voter``       ``msf_voter_cell_checker``:           voter unit test, both builds,
                 ``a_vote_reaches_cell``,              and every top-level test, run
-                ``a_no_other_vote``, ``a_cell_read``  so far in the runs below
+                ``a_no_other_vote``, ``a_cell_read``, so far in the runs below
+                ``a_forward_one``, ``a_forward_two``
 ==============  ====================================  ==================================
 
 ``a_live_bank_written`` checks the write enables of the tables, the
@@ -1035,9 +1063,17 @@ without forwarding from the held word (``voter`` and the cell checker in the
 small-build voter unit test). The proofs changed or added since were run
 once against a planted fault in the same way:
 
-* ``saturate0``, with the count wrapping from 7 to 0 instead of saturating
-  (``new_count`` in ``msf_voter_lane.v``), failed at step 3 on the written
-  cell;
+* ``voter`` (task ``lane0``) failed its induction against each of these
+  faults in ``msf_voter_lane.v`` and ``msf_voter.v``: no forwarding from the
+  held word (``forward_hold_next`` tied low) on the distance-two lemma, a
+  sweep that keeps the cells of closed crossings (``bank_cell_open`` ignored)
+  and a sweep that never runs (``sweep_ready_next`` tied low) on the sweep
+  invariant, and open tags one bank off (``<=`` for ``<`` in
+  ``open_tag_first_next``) on the invariant that the cell equals the
+  reference. Its base case runs only through initialization, so these were
+  not searched to a counterexample. A fifth fault, the count wrapping from 7
+  to 0 instead of saturating (``new_count``), also failed the induction, and
+  a bounded run of the same wrapper found its counterexample at step 19;
 * ``framer``, with the segment count taken from the wrong fit entry
   (``fit_count_mem[build_fit ^ 2'd1]``), failed its induction on the
   segment-count check, and a bounded run of the same wrapper found the

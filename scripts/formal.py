@@ -133,7 +133,7 @@ def main():
     if failed:
         print("FAIL: formal %s" % " ".join(failed))
         return 1
-    print("PASS: formal, %d proofs" % len(results))
+    print("PASS: formal, %d tasks" % len(results))
     return 0
 
 
