@@ -40,8 +40,7 @@ module formal_voter #(
   localparam [3:0] INIT_CYCLES = NUM_BINS;
   localparam [7:0] FIRST_LIVE = 8'd64;
 
-  // Sweep credit limit and the cycles of one crossing
-  localparam integer CREDIT_MAX = 64;
+  // Last phase of a crossing
   localparam [3:0] LAST_PHASE = 4'd8;
 
   // Reset in the first cycle, then initialize
@@ -295,9 +294,8 @@ module formal_voter #(
   wire signed [13:0] sweep_wait_issue = 14'sd4 * (14'sd65 - credit_now + sweep_count) -
       tick_now - 14'sd2;
 
-  // Check the lane chosen for this task
+  // Name the pipeline of the lane under test
   // Each lane is its own task, so that the RAM of the other lanes falls outside the proof.
-  // Name the pipeline of the lane
   wire read_valid = u_voter.gen_lane[CHECK_LANE].u_lane.read_valid_reg;
   wire [1:0] read_kind = u_voter.gen_lane[CHECK_LANE].u_lane.read_kind_reg;
   wire [BIN_W-1:0] read_visit = u_voter.gen_lane[CHECK_LANE].u_lane.read_visit_reg;
