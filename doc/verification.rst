@@ -971,9 +971,9 @@ Each task closes by 5-induction with these helper invariants:
 
 The third invariant compares two counts of cycles. Even with a vote in every
 cycle that the stall allows, the sweep issues the n-th word from its visit
-address within 4 (64 - credit + n) - tick - 2 cycles. This bound is exact
-over every credit, tick and stall state the voter can reach, and it falls by
-at least one in every cycle. A crossing number opens again at the earliest by
+address within 4 (64 - credit + n) - tick - 2 cycles, and the induction
+checks that this bound falls by at least one in every cycle until then. A
+crossing number opens again at the earliest by
 a resync in phase 8 of the crossing 16 before it, and the cycles until then
 fall by exactly one in every cycle, whatever the closes do. At 8 bins the sweep
 clears a cell within 287 cycles, and a crossing that has just closed cannot
