@@ -820,26 +820,26 @@ Proof       Units and parameters        Result                 Time         Left
 ==========  ==========================  =====================  ===========  =============================
 ``tmr``     ``msf_tmr_reg``, widths     unbounded,             1 s          two upset copies
             1, 8 and 13                 2-induction
-``framer``  ``msf_timer`` and           unbounded,             13 s         the CRC value, fit results
+``framer``  ``msf_timer`` and           unbounded,             14 s         the CRC value, fit results
             ``msf_framer`` of the       4-induction                         outside the fitter budget
             small build
-``epoch``   ``msf_timer``,              unbounded,             27 s         datapath table reads, scrub
+``epoch``   ``msf_timer``,              unbounded,             35 s         datapath table reads, scrub
             ``msf_fcmd``,               4-induction                         write-backs, the I2C target,
             ``msf_config`` (4 layers,                                       upsets
             128 strips, 2 ports,
             4 slopes) and
             ``msf_framer``
-``voter``   ``msf_voter`` with 4        unbounded,             89 to        offset decoding, intercept
-            slopes, 8 bins, 2 layers,   5-induction (tasks     106 s,       arithmetic, a merge that
-            32 strips                   ``lane0`` to           162 s        stops closing, upsets
+``voter``   ``msf_voter`` with 4        unbounded,             133 to       offset decoding, intercept
+            slopes, 8 bins, 2 layers,   5-induction (tasks     156 s,       arithmetic, a merge that
+            32 strips                   ``lane0`` to           176 s        stops closing, upsets
                                         ``lane3``), every
                                         cover within 75
                                         cycles (``cover``)
 ==========  ==========================  =====================  ===========  =============================
 
 Times are wall-clock seconds per task as printed by ``make formal JOBS=2``
-on a shared machine. The whole target took 375 s at a load average of about
-27 on its 8 cores, and 401 s of user CPU time. With ``JOBS=8`` every task
+on a shared machine. The whole target took 485 s at a load average of about
+27 on its 8 cores, and 555 s of user CPU time. With ``JOBS=8`` every task
 runs at once, so the target should take about as long as its longest task
 (``voter`` task ``cover``), but that was not measured.
 
