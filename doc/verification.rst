@@ -973,12 +973,11 @@ The third invariant compares two counts of cycles. Even with a vote in every
 cycle that the stall allows, the sweep issues the n-th word from its visit
 address within 4 (64 - credit + n) - tick - 2 cycles, and the induction
 checks that this bound falls by at least one in every cycle until then. A
-crossing number opens again at the earliest by
-a resync in phase 8 of the crossing 16 before it, and the cycles until then
-fall by exactly one in every cycle, whatever the closes do. At 8 bins the sweep
-clears a cell within 287 cycles, and a crossing that has just closed cannot
-open again for 909 cycles, so the proof needs neither the tag width nor the
-sweep period as a parameter.
+crossing number opens again at the earliest by a resync in phase 8 of the
+crossing 16 before it, and the cycles until then fall by exactly one in every
+cycle, whatever the closes do. At 8 bins the sweep clears a cell within 287
+cycles, and a crossing that has just closed cannot open again for 909 cycles,
+so the proof needs neither the tag width nor the sweep period as a parameter.
 
 The task ``cover`` shows that these assumptions leave the voter room to work.
 From reset it reaches, within 75 cycles, a close, a watched vote dropped by a
