@@ -1041,6 +1041,14 @@ them. These runs passed with them, frames and all, built with
 ``top-large-random-1``, ``top-large-accumulator_upsets-1`` and
 ``top-large-epoch-1``. They have not run in the rest of ``make test``.
 
+``a_forward_one`` and ``a_forward_two`` came later. They passed in the voter
+unit test (both builds, both seeds) and in these top-level runs, built with
+``SIM_OPT=-O0``: every small-build run of ``TOP_CI_TESTS`` except ``regs``,
+``reset_alone``, ``reset_ports``, ``epoch_double``, ``epoch_partial`` and
+``epoch_rewrite``, and the large-build runs ``random``, ``accumulator_upsets``,
+``sweep_upsets``, ``saturation``, ``resync``, ``dr5_upsets``, ``burst`` and
+``bin_edge`` (seed 1 each).
+
 The cell checker costs some simulation time. Each small-build run below was
 made twice with and twice without it, from the same configuration and seed,
 on a loaded machine. The times are the wall-clock times that Verilator
