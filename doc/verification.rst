@@ -1043,9 +1043,8 @@ them. These runs passed with them, frames and all, built with
 
 ``a_forward_one`` and ``a_forward_two`` came later. They passed in the voter
 unit test (both builds, both seeds) and in these top-level runs, built with
-``SIM_OPT=-O0``: every small-build run of ``TOP_CI_TESTS`` except
-``epoch_rewrite``, which did not finish in the time given, and the large-build
-runs ``random``, ``accumulator_upsets``,
+``SIM_OPT=-O0``: every small-build run of ``TOP_CI_TESTS``, and the
+large-build runs ``random``, ``accumulator_upsets``,
 ``sweep_upsets``, ``saturation``, ``resync``, ``dr5_upsets``, ``burst`` and
 ``bin_edge`` (seed 1 each).
 
