@@ -14,7 +14,7 @@ and this document does not repeat it.
                                                |                                          ^
                                                +------------> msf_hitbuf ----------------+
     msf_timer (phase, sequence, BCID, history)     msf_config (banks, tables, register bus)
-    msf_counters (saturating upset and loss counters)
+    msf_counter_events -> msf_counters (event counts, saturating upset and loss counters)
 
 Parameters
 ----------
@@ -427,7 +427,7 @@ drives ``mask_rd_pair`` low, so no strip number past the layer is formed. It
 then asks for the mask bits of the crossing's bank, for strip s and, with
 ``mask_rd_pair`` high, for s + 1. A late or out-of-window pair raises
 ``late_pair`` or ``oow_pair`` with ``late_valid`` or ``oow_valid``, and
-``msf_top`` counts both bits, so a dropped pair adds two hits.
+``msf_counter_events`` counts both bits, so a dropped pair adds two hits.
 
 The cluster stage masks each strip on its own and takes the unmasked strips
 in strip order, s before s + 1, each by the cluster rule of the
@@ -1118,11 +1118,14 @@ msf_counters
 Thirty-three saturating 16-bit counters, index as in ``rtl/msf_defs.vh``. Input
 ``inc`` gives each counter an increment of ``MSF_CNT_STEP_W`` (10) bits per
 cycle, enough for a bad cell in every bank of every lane of the large build
-(512). Units report events as counts, and ``msf_top`` widens them. Each
+(512). Units report events as counts, and ``msf_counter_events``
+(``u_counter_events``, beside ``u_counters`` in ``msf_top``) widens them and
+drives ``inc``. Each
 counter is its own voted register (``u_counters.gen_counter[i].u_count``, 16
 bits), and ``vote_mismatch_count`` (10 bits, registered) gives the number
-corrected in a cycle, to ``VOTES_COUNTERS``. ``msf_top`` sums the unit counts
-of the ``VOTES_`` counters into a register that increments
+corrected in a cycle, to ``VOTES_COUNTERS``. ``msf_counter_events`` sums the
+unit counts of the ``VOTES_`` counters into a register
+(``u_counter_events.vote_total_reg``, not voted) that increments
 ``VOTE_MISMATCHES`` one cycle later. The flat output
 ``counters`` (index i at ``[16*i +: 16]``) also appears as the wire
 ``counters`` in ``msf_top``, which tests read directly until the register bus
@@ -1370,10 +1373,10 @@ after it happened. ``syn/keep_units.tcl`` keeps ``msf_tmr_copy`` in hierarchy
 because the three copies share clock, reset and next value and would otherwise
 be merged into one flop. Each unit counts the ``mismatch`` outputs of its
 voted registers that are set in a cycle with ``msf_count_ones`` and registers
-the sum as ``vote_mismatch_count``, which ``msf_top`` routes to the unit's
-``VOTES_`` counter. Two registers corrected in one cycle therefore count two.
-``msf_top`` adds the counts of the intake ports, adds the hit buffer's count to
-the voter's and the watchdog's to the decoder's.
+the sum as ``vote_mismatch_count``, which ``msf_counter_events`` routes to
+the unit's ``VOTES_`` counter. Two registers corrected in one cycle therefore
+count two. ``msf_counter_events`` adds the counts of the intake ports, adds the
+hit buffer's count to the voter's and the watchdog's to the decoder's.
 
 =================  ===  =====  ============================================
 Signal             Dir  W      Meaning

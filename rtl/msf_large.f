@@ -18,6 +18,7 @@ rtl/msf_config.v
 rtl/msf_i2c_filter.v
 rtl/msf_i2c_target.v
 rtl/msf_counters.v
+rtl/msf_counter_events.v
 rtl/msf_port_queue.v
 rtl/msf_intake_port.v
 rtl/msf_merge.v

@@ -9,8 +9,8 @@ foreach unit {
   msf_timer msf_fcmd msf_watchdog msf_config msf_config_tables
   msf_config_coef msf_i2c_target msf_intake_port msf_port_queue msf_merge
   msf_voter msf_voter_lane msf_hitbuf msf_collector msf_collector_lane
-  msf_fitter msf_framer msf_counters msf_secded_enc msf_secded_dec
-  msf_tmr_copy
+  msf_fitter msf_framer msf_counters msf_counter_events msf_secded_enc
+  msf_secded_dec msf_tmr_copy
 } {
   setattr -mod -set keep_hierarchy 1 "${unit}" "${unit}\$*"
 }
