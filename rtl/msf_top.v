@@ -43,9 +43,7 @@ module msf_top #(
   localparam ENTRY_W = CENT_W + 12;
   localparam SEQ_W = `MSF_SEQ_W;
   localparam CFG4_W = `MSF_CFG4_W;
-  localparam HIST_W = `MSF_HIST_DEPTH * `MSF_HIST_ENTRY_W;
   localparam OFFSETS_W = 2 * NUM_LAYERS * NUM_SLOPES * (OFFSET_W + `MSF_ECC_OFFSET_W);
-  localparam COUNTERS_W = `MSF_NUM_COUNTERS * `MSF_CNT_W;
   localparam INC_W = `MSF_CNT_INC_W;
   localparam STEP_W = `MSF_CNT_STEP_W;
 
@@ -58,7 +56,7 @@ module msf_top #(
   wire init_busy;
   wire init_busy_early;
   wire [SEQ_W-1:0] first_live;
-  wire [HIST_W-1:0] history;
+  wire [`MSF_HIST_DEPTH*`MSF_HIST_ENTRY_W-1:0] history;
 
   // Configuration
   wire [`MSF_BCID_W-1:0] orbit_length;
@@ -194,7 +192,7 @@ module msf_top #(
 
   // Counters
   wire [`MSF_NUM_COUNTERS*STEP_W-1:0] counter_inc;
-  wire [COUNTERS_W-1:0] counters;
+  wire [`MSF_NUM_COUNTERS*`MSF_CNT_W-1:0] counters;
 
   msf_timer u_timer (
       .clk(clk),
