@@ -1253,6 +1253,17 @@ class Model:
         overflow = len(survivors) > self.build.segments
         return survivors[:self.build.segments], overflow
 
+    def overflow_settled(self, centroids):
+        """Tell whether every choice of kept clusters leaves one layer the same centroids.
+
+        The fitter reads centroid values only, so the clusters that overflow cannot change a
+        frame when each distinct centroid has more copies than the layer drops.
+        """
+        dropped = len(centroids) - self.build.hb_slots
+        if dropped <= 0:
+            return True
+        return all(centroids.count(value) > dropped for value in set(centroids))
+
     def choose_hits(self, slope, intercept_bin, hit_buffer, bank=None):
         """Return {layer: centroid} of the nearest hit per layer in the road."""
         bank = bank or self.bank
@@ -1345,14 +1356,16 @@ class Model:
 
         # Fill the hit buffer
         hit_buffer = [[] for _ in range(build.layers)]
+        arrived = [[] for _ in range(build.layers)]
         for layer, centroid in clusters:
+            arrived[layer].append(centroid)
             if len(hit_buffer[layer]) < build.hb_slots:
                 hit_buffer[layer].append(centroid)
             else:
                 result.hitbuf_overflows += 1
         if result.hitbuf_overflows:
             flags |= FLAG_HITBUF
-            result.predictable = False
+            result.predictable = all(self.overflow_settled(centroids) for centroids in arrived)
         result.hit_buffer = hit_buffer
 
         # Vote and collect

@@ -347,6 +347,26 @@ def test_fit():
     check("road tie and width", chosen, {0: 326, 1: 352})
 
 
+def test_hitbuf():
+    build = msf.BUILDS["small"]
+    cuts = dict(CUTS)
+    cuts[msf.THRESHOLD] = 2
+    model = msf.Model(build, make_config(build, [-48, -16, 16, 48], cuts))
+
+    # Overflow one layer with copies of one strip, then with a second strip
+    cases = (
+        ("one centroid", [40] * 13, True),
+        ("a single second centroid", [40] * 12 + [43], False),
+        ("second centroid with spare copies", [40] * 10 + [43] * 4, True),
+    )
+    for name, strips, settled in cases:
+        hits = [(100, 0, strip, 100, 0) for strip in strips] + [(100, 1, 40, 100, 0)]
+        result = model.crossing(100, model.intake(hits))
+        check(f"hit-buffer overflow, {name}",
+              (result.hitbuf_overflows, bool(result.flags & msf.FLAG_HITBUF), result.predictable),
+              (len(strips) - build.hb_slots, True, settled))
+
+
 def run_checker(name, config_lines, log_lines):
     config_path = os.path.join(BUILD_DIR, f"{name}.cfg")
     log_path = os.path.join(BUILD_DIR, f"{name}.log")
@@ -723,7 +743,7 @@ def test_registers():
 
 def main():
     for test in (test_crc, test_alignment, test_small_frame, test_clusters, test_lateness,
-                 test_pairs, test_pair_checker, test_candidates, test_vote_random, test_fit,
+                 test_pairs, test_pair_checker, test_candidates, test_vote_random, test_fit, test_hitbuf,
                  test_checker, test_held_checker,
                  test_vote_upsets, test_epoch, test_fcmd_decode, test_commands, test_resync,
                  test_registers):
