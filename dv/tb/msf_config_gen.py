@@ -48,6 +48,8 @@ TESTS = (
     "sweep_upsets",
     "i2c_upsets",
     "pairs",
+    "hitbuf_overflow",
+    "epoch_in_flight",
 )
 
 # Bank layout offsets
@@ -87,7 +89,7 @@ COMMAND_GLOBALS = {
 
 # Tests that start with the shadow bank equal to the live bank
 BOTH_BANKS = ("epoch", "fcmd", "epoch_resync", "regs", "reset_alone", "reset_ports", "epoch_double",
-              "epoch_partial", "epoch_rewrite", "i2c_upsets", "pairs")
+              "epoch_partial", "epoch_rewrite", "i2c_upsets", "pairs", "epoch_in_flight")
 
 # Strips that the pair test masks on every layer, one odd and one even
 PAIR_MASKED = (41, 52)

@@ -2434,6 +2434,220 @@ module tb_top #(
     end
   endtask
 
+  // Hit-buffer overflow
+
+  // Strips of the cluster that a cell track leaves on one layer, as send_cell_track places it
+  function automatic bit cell_cluster(int layer, int slope_bin, int bin, int bin_offset,
+                                      output int first_strip, output int last_strip);
+    int position = offset_table[layer][slope_bin] + 32 * bin + bin_offset;
+    position = position - (((position % 4) + 4) % 4);
+    if (position < 8 || position > 8 * (NUM_STRIPS - 2)) return 0;
+    first_strip = (position % 8 == 0) ? position / 8 : (position - 4) / 8;
+    last_strip  = (position % 8 == 0) ? position / 8 : (position + 4) / 8;
+    return 1;
+  endfunction
+
+  // Queue more copies of a cell track's cluster on one layer, a second centroid three strips
+  // away taking the last copies
+  function automatic void send_cell_copies(int xing, int layer, int slope_bin, int bin,
+                                           int bin_offset, int copies, int far_copies,
+                                           int release_at);
+    int first_strip;
+    int last_strip;
+    int shift;
+    if (!cell_cluster(layer, slope_bin, bin, bin_offset, first_strip, last_strip)) return;
+    shift = (last_strip + 4 < NUM_STRIPS) ? 3 : -4;
+    for (int copy = 0; copy < copies; copy++) begin
+      if (copy < copies - far_copies) send_cluster(xing, layer, first_strip, last_strip, release_at);
+      else send_cluster(xing, layer, first_strip + shift, last_strip + shift, release_at);
+    end
+  endfunction
+
+  // Test: clusters beyond the hit-buffer slots of a layer
+  // Every overflowing layer holds centroids with more copies than it drops, so the kept
+  // clusters show the fitter the same centroids whichever copies overflow.
+  task automatic test_hitbuf_overflow();
+    int slope_bin;
+    int bin;
+    int bin_offset;
+    int layer;
+    int other;
+    int release_at;
+    int overflows = 0;
+    for (int xing = FirstTrafficXing; xing < FirstTrafficXing + crossings; xing++) begin
+      wait_xing(xing);
+      slope_bin = random_range(0, NUM_SLOPES - 1);
+      bin = inner_bin(slope_bin);
+      bin_offset = random_range(4, 28);
+      layer = random_range(0, NUM_LAYERS - 1);
+      release_at = XingCycles * (xing + random_range(0, 2));
+      case (xing % 4)
+        // Overflow one layer with one centroid
+        0: begin
+          send_cell_track(xing, slope_bin, bin, bin_offset, release_at, 1);
+          send_cell_copies(xing, layer, slope_bin, bin, bin_offset, HB_SLOTS + random_range(0, 2), 0,
+                           release_at);
+          overflows++;
+        end
+
+        // Overflow two layers of two ports, one of them with two centroids
+        1: begin
+          other = (layer + 2) % NUM_LAYERS;
+          send_cell_track(xing, slope_bin, bin, bin_offset, release_at, 1);
+          send_cell_copies(xing, layer, slope_bin, bin, bin_offset, HB_SLOTS + 1, 3, release_at);
+          send_cell_copies(xing, other, slope_bin, bin, bin_offset, HB_SLOTS, 0, release_at);
+          overflows += 2;
+        end
+
+        // Fill one layer exactly for the next crossing while this crossing overflows it, the
+        // two crossings interleaved on the port
+        2: begin
+          send_cell_track(xing, slope_bin, bin, bin_offset, XingCycles * xing, 1);
+          send_cell_track(xing + 1, slope_bin, bin, bin_offset, XingCycles * (xing + 1), 1);
+          for (int copy = 0; copy < HB_SLOTS; copy++) begin
+            send_cell_copies(xing, layer, slope_bin, bin, bin_offset, 1, 0,
+                             XingCycles * (xing + 1) + 2 * copy + 1);
+            if (copy < HB_SLOTS - 1) begin
+              send_cell_copies(xing + 1, layer, slope_bin, bin, bin_offset, 1, 0,
+                               XingCycles * (xing + 1) + 2 * copy);
+            end
+          end
+          overflows++;
+        end
+        default: ;
+      endcase
+    end
+    finish_traffic();
+    $display("tb: %0d layers overflowed, HITBUF_OVERFLOWS %0d", overflows,
+             counter(CntHitbufOverflows));
+    if (counter(CntHitbufOverflows) < overflows) begin
+      tb_error($sformatf("HITBUF_OVERFLOWS %0d below the %0d layers overflowed",
+                         counter(CntHitbufOverflows), overflows));
+    end
+  endtask
+
+  // Apply with six crossings in flight
+
+  localparam integer FlightTracks = MaxJitter;
+
+  // Cells of the tracks sent around one epoch switch
+  int flight_slope[FlightTracks];
+  int flight_bin[FlightTracks];
+  int flight_offset[FlightTracks];
+
+  // Pick the cells of one switch and load the new bank: cluster width 1 or 3, the first
+  // strip of every odd-layer cluster masked or unmasked, and layer 0 one bin over or back
+  task automatic load_flight_bank(int bank, bit narrow);
+    int first_strip;
+    int last_strip;
+    int address;
+    for (int track = 0; track < FlightTracks; track++) begin
+      flight_slope[track] = random_range(0, NUM_SLOPES - 1);
+      flight_bin[track] = inner_bin(flight_slope[track]);
+      flight_offset[track] = random_range(4, 28);
+    end
+    deposit_byte(bank, AddrClusterWidth, narrow ? 1 : 3);
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int word = 0; word < NUM_STRIPS / 8; word++) begin
+        address = AddrMask + 64 * layer + word;
+        if (bank_byte[bank][address] != 0) deposit_byte(bank, address, 0);
+      end
+    end
+    if (narrow) begin
+      for (int track = 0; track < FlightTracks; track++) begin
+        for (int layer = 1; layer < NUM_LAYERS; layer += 2) begin
+          if (!cell_cluster(layer, flight_slope[track], flight_bin[track], flight_offset[track],
+                            first_strip, last_strip)) begin
+            continue;
+          end
+          address = AddrMask + 64 * layer + first_strip / 8;
+          deposit_byte(bank, address, int'(bank_byte[bank][address]) | 1 << (first_strip % 8));
+        end
+      end
+    end
+    for (int slope = 0; slope < NUM_SLOPES; slope++) begin
+      deposit_offset(bank, 0, slope, offset_table[0][slope] + (narrow ? 32 : 0));
+    end
+    $display("tb: bank %0d loaded for a switch with crossings in flight", bank);
+  endtask
+
+  // Queue a track of an old crossing whose odd layers arrive after phase 1 of the first
+  // crossing of the new epoch, each at the lateness of its crossing
+  function automatic void send_flight_track(int xing, int first_xing, int track);
+    int first_strip;
+    int last_strip;
+    int release_at;
+    int mask = 0;
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      if (!cell_cluster(layer, flight_slope[track], flight_bin[track], flight_offset[track],
+                        first_strip, last_strip)) begin
+        continue;
+      end
+      mask |= 1 << layer;
+      if (layer % 2 == 0) release_at = XingCycles * xing + random_range(0, XingCycles - 1);
+      else release_at = XingCycles * first_xing + 2 + random_range(0, 2);
+      send_cluster(xing, layer, first_strip, last_strip, release_at);
+    end
+    $fdisplay(log_fd, "T %0d %0d %.6f %0h", xing, 32 * flight_bin[track] + flight_offset[track],
+              slope_centre(flight_slope[track]), mask);
+    tracks_sent++;
+  endfunction
+
+  // Switch the epoch with tracks of all six older crossings still arriving, refuse a second
+  // apply in the drain, and send hits at the late edge and one past it across the switch
+  task automatic switch_in_flight(int apply_xing, int refused_xing, bit narrow);
+    int first_xing = apply_xing + CommandDelay;
+    int last_xing = (refused_xing > first_xing + 1) ? refused_xing : first_xing + 1;
+    int shadow = 1 - live_bank;
+    int port;
+    wait_xing(apply_xing - 12);
+    load_flight_bank(shadow, narrow);
+    for (int xing = apply_xing - 11; xing <= last_xing; xing++) begin
+      wait_xing(xing);
+      if (xing == apply_xing) pin_apply(xing, 1);
+      if (xing == refused_xing) pin_apply(xing, 0);
+      if (xing >= first_xing - FlightTracks && xing < first_xing) begin
+        send_flight_track(xing, first_xing, first_xing - xing - 1);
+      end
+
+      // Send the same cells in the first crossings of the new epoch
+      if (xing == first_xing || xing == first_xing + 1) begin
+        for (int track = xing - first_xing; track < FlightTracks; track += 2) begin
+          send_cell_track(xing, flight_slope[track], flight_bin[track], flight_offset[track],
+                          XingCycles * xing + random_range(0, 8), 1);
+        end
+      end
+
+      // Send one hit at lateness 6 in the last cycle of the first crossing and one at lateness 7
+      if (xing == first_xing) begin
+        port = random_range(0, NUM_PORTS - 1);
+        send_cluster(xing - MaxJitter, 2 * port, 30, 30, XingCycles * xing + XingCycles - 1);
+        send_cluster(xing - MaxJitter - 1, 2 * ((port + 1) % NUM_PORTS) + 1, 34, 34,
+                     XingCycles * xing + 3);
+      end
+      if (xing % 3 == 0) send_track(xing, NUM_LAYERS / 4, 0, 1);
+    end
+  endtask
+
+  // Test: two epoch switches with six crossings in flight, each followed by a refused apply
+  // in its drain, the second one late in the drain
+  task automatic test_epoch_in_flight();
+    int apply_xing = FirstTrafficXing + 40;
+    start_pin_traffic(4);
+    switch_in_flight(apply_xing, apply_xing + CommandDelay + 1, 1);
+    apply_xing += CommandDelay + FrameDelay + CopyXings + 20;
+    switch_in_flight(apply_xing, apply_xing + CommandDelay + FrameDelay - 2, 0);
+    wait_xing(apply_xing + CommandDelay + FrameDelay + CopyXings + 1);
+    pin_traffic_on = 0;
+    pin_expect(AddrStatus, {8'(live_bank | StatusApplyRefused), 8'h02},
+               "STATUS and EPOCH after two refusals");
+    if (counter(CntApplies) != 2 || counter(CntAppliesRefused) != 2) begin
+      tb_error($sformatf("APPLIES %0d and APPLIES_REFUSED %0d, expected 2 and 2",
+                         counter(CntApplies), counter(CntAppliesRefused)));
+    end
+    finish_traffic();
+  endtask
+
   // Read one counter
   function automatic int counter(int index);
     return int'(dut.counters[16*index+:16]);
@@ -2545,6 +2759,7 @@ module tb_top #(
       "upsets", "accumulator_upsets", "dr5_upsets": crossings = 2500;
       "marker_upsets": crossings = 300;
       "pairs": crossings = 190;
+      "hitbuf_overflow": crossings = 120;
       default: crossings = 800;
     endcase
     void'($value$plusargs("crossings=%d", crossings));
@@ -2628,6 +2843,8 @@ module tb_top #(
       "sweep_upsets": fork test_sweep_upsets(); join
       "i2c_upsets": fork test_i2c_upsets(); join
       "pairs": fork test_pairs(); join
+      "hitbuf_overflow": fork test_hitbuf_overflow(); join
+      "epoch_in_flight": fork test_epoch_in_flight(); join
       "upsets", "accumulator_upsets", "dr5_upsets": begin
         fork
           test_random();
