@@ -349,7 +349,7 @@ bind msf_watchdog msf_cover_watchdog u_cover_watchdog (
     .slot_missing(missing_reg)
 );
 
-bind msf_config msf_cover_config u_cover_config (
+bind msf_config_epoch msf_cover_config u_cover_config (
     .clk(clk),
     .rst(rst),
     .apply_refuse(apply_refuse),
