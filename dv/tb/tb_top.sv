@@ -2465,7 +2465,11 @@ module tb_top #(
 
   // Test: clusters beyond the hit-buffer slots of a layer
   // Every overflowing layer holds centroids with more copies than it drops, so the kept
-  // clusters show the fitter the same centroids whichever copies overflow.
+  // clusters show the fitter the same centroids whichever copies overflow. One crossing in six
+  // overflows, because the copies take one vote cycle each and the small build's 13 copies
+  // already fill more than one crossing of vote cycles.
+  localparam integer HitbufSpacing = 6;
+
   task automatic test_hitbuf_overflow();
     int slope_bin;
     int bin;
@@ -2481,7 +2485,8 @@ module tb_top #(
       bin_offset = random_range(4, 28);
       layer = random_range(0, NUM_LAYERS - 1);
       release_at = XingCycles * (xing + random_range(0, 2));
-      case (xing % 4)
+      if (xing % HitbufSpacing != 0) continue;
+      case ((xing / HitbufSpacing) % 3)
         // Overflow one layer with one centroid
         0: begin
           send_cell_track(xing, slope_bin, bin, bin_offset, release_at, 1);
