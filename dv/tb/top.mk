@@ -48,7 +48,9 @@ TOP_TESTS := \
   large:epoch_double:1 small:epoch_double:1 \
   large:epoch_partial:1 small:epoch_partial:1 \
   large:epoch_rewrite:1 small:epoch_rewrite:1 \
-  large:pairs:1 small:pairs:1
+  large:pairs:1 small:pairs:1 \
+  large:hitbuf_overflow:1 small:hitbuf_overflow:1 \
+  large:epoch_in_flight:1 small:epoch_in_flight:1
 
 # Full-size runs, as build:test:seed:crossings
 TOP_LOSS_TESTS := large:loss:1:100000 small:loss:1:100000 large:loss:2:100000 small:loss:2:100000
@@ -101,7 +103,9 @@ $(foreach run,$(TOP_LOSS_TESTS) $(TOP_EFFICIENCY_TESTS),$(eval $(call TOP_RUN_RU
 # the README's known issues. make test-known runs them and reports each one
 # without failing.
 TOP_KNOWN_FAILING := large:watchdog_close_slot:1 small:watchdog_close_slot:1 \
-                     large:pairs:1 small:pairs:1 large:same_cell:1 large:epoch_rewrite:1
+                     large:pairs:1 small:pairs:1 large:same_cell:1 large:epoch_rewrite:1 \
+                     large:epoch_in_flight:1 small:epoch_in_flight:1 \
+                     large:hitbuf_overflow:1 small:hitbuf_overflow:1
 TOP_CI_TESTS := $(filter-out $(TOP_KNOWN_FAILING),$(TOP_TESTS))
 
 test-top: $(foreach run,$(TOP_CI_TESTS),top-$(call top_name,$(run)))
