@@ -198,6 +198,38 @@ vote deadline. The testbench requires
 that the filled port saw ready low at least once, and the checker requires
 every frame and counter to match the model.
 
+The model compares the frame of a crossing whose hit buffer overflows only
+when the overflow cannot change it. The fitter reads centroid values alone,
+so the kept clusters of a layer show it the same centroids, whichever
+clusters overflow, when each distinct centroid of the layer has more copies
+than the layer drops. The fields of any other overflowing crossing are
+checked without its segments. The ``hitbuf_overflow`` test keeps to that
+rule. In one crossing of every six it sends a track through one cell and
+overflows in one of three ways, taken in turn. In the first the track's
+cluster on one layer has ``HB_SLOTS`` + 1 to ``HB_SLOTS`` + 3 copies. In the
+second two layers of two ports overflow, one of them with three of its
+copies moved three strips away. In the third one layer gets ``HB_SLOTS`` + 1
+copies late, in the next crossing, interleaved on the port with copies of the
+same cluster for that next crossing, which fill its own buffer exactly and
+must not overflow it. The copies take a vote cycle each, so overflowing
+crossings are kept apart to stay inside the vote bandwidth.
+
+The ``epoch_in_flight`` test switches the epoch twice while tracks of all six
+older crossings are still arriving. Twelve crossings before each apply it
+picks six cells and loads the shadow. For the first switch it sets a cluster
+width of 1, masks the first strip of every odd-layer cluster of those cells
+and moves the offsets of layer 0 up by one bin, and for the second it restores
+all three. Each of the six crossings before the first crossing S of the new
+epoch gets a track through one of the cells. Its even layers arrive in its own
+crossing and its odd layers from phase 2 of S on, each at the lateness of its
+crossing, so they are clustered, masked and voted with the old bank after S
+has started. Crossings S and S + 1 repeat the cells in the new bank. In S a
+hit of S - 6 arrives in the last cycle and one of S - 7 in phase 3. A second
+apply is sent in S + 1 after the first switch and in S + 12 after the second,
+and both must be refused. After the second copy the test reads ``STATUS`` and
+``EPOCH`` through the pins and expects the refusal flag and epoch 2. Random
+traffic runs in every fourth crossing throughout.
+
 Hits transferred in the crossing before a resync may be flushed before they are
 counted, so the checker accepts ``LATE_HITS`` and ``OUT_OF_WINDOW_HITS`` in a
 range for them. It also fails two cases that the interface specification does
@@ -319,6 +351,14 @@ after
 Apply with six crossings in flight, second      ``epoch_double``, both builds
 apply in its drain refused and flagged in
 ``STATUS``, apply after the copy
+Apply with tracks of all six older crossings    ``epoch_in_flight``, both builds
+arriving after the switch, width, masks and
+offsets changed, a second apply refused early
+and late in the drain, hits at lateness 6 and
+7 in the first crossing of the epoch
+Clusters beyond the hit-buffer slots of one     ``hitbuf_overflow``, both builds
+layer, of two layers, and late into a crossing
+whose own buffer is filled exactly
 Two partial updates over I2C, each applied,     ``epoch_partial``, both builds
 the second epoch holding both (DR-7)
 Shadow rewrites over I2C at full traffic, a     ``epoch_rewrite``, both builds
@@ -801,6 +841,24 @@ and ``c_hitbuf_overflow``, which no test reaches. In the large build
 ``c_orbit_wrap_shortest``, ``c_orbit_wrap_longest``, ``c_resync_mid_traffic``
 and ``c_queue_drop`` were not hit, because the runs that reach them in the
 small build were never started.
+
+Since then the configuration unit was split, and ``c_apply_refused_drain``,
+``c_apply_refused_copy`` and ``c_resync_drain`` were bound to a module that
+no longer held the drain and copy registers, so Verilator made them implicit
+nets and the points could not be hit (its ``IMPLICIT`` warning in the build
+log). They are now bound to ``msf_config_epoch``. A lint run of the small
+testbench resolves every signal, but no coverage run has been made with the
+new binding.
+
+``c_apply_six_in_flight`` was hit in a coverage run of ``epoch_in_flight``
+in the small build, in every cycle after the first switch had voted a
+cluster of each of its six older crossings in the old bank. That run fails
+its model check, so the point stays in ``dv/coverage/known_missed.tsv``.
+``c_hitbuf_overflow`` was reached by a first version of ``hitbuf_overflow``
+in the small build that sent more copies than the vote bandwidth carries
+(``HITBUF_OVERFLOWS`` counted, with forced closes, queue drops and late
+hits). The spaced version that replaced it has not been run. Neither test
+has been run in the large build.
 
 Formal
 ------
