@@ -846,19 +846,19 @@ Since then the configuration unit was split, and ``c_apply_refused_drain``,
 ``c_apply_refused_copy`` and ``c_resync_drain`` were bound to a module that
 no longer held the drain and copy registers, so Verilator made them implicit
 nets and the points could not be hit (its ``IMPLICIT`` warning in the build
-log). They are now bound to ``msf_config_epoch``. A lint run of the small
-testbench resolves every signal, but no coverage run has been made with the
-new binding.
+log). They are now bound to ``msf_config_epoch``, and the coverage run of
+``epoch_in_flight`` below hit ``c_apply_refused_drain`` twice, once for each
+refused apply.
 
 ``c_apply_six_in_flight`` was hit in a coverage run of ``epoch_in_flight``
 in the small build, in every cycle after the first switch had voted a
 cluster of each of its six older crossings in the old bank. That run fails
 its model check, so the point stays in ``dv/coverage/known_missed.tsv``.
-``c_hitbuf_overflow`` was reached by a first version of ``hitbuf_overflow``
-in the small build that sent more copies than the vote bandwidth carries
-(``HITBUF_OVERFLOWS`` counted, with forced closes, queue drops and late
-hits). The spaced version that replaced it has not been run. Neither test
-has been run in the large build.
+``hitbuf_overflow`` passes in the small build with every one of its 149
+data frames compared bit for bit and ``HITBUF_OVERFLOWS`` at 42 as the model
+predicts, and it hit ``c_hitbuf_overflow`` 42 times. Both runs were made on a
+coverage testbench built with ``SIM_OPT=-O0``. Neither test has been run in
+the large build.
 
 Formal
 ------
