@@ -999,6 +999,12 @@ reaches the result in phase 3, so the pipeline has one cycle to spare.
 Presenting the result at a fixed phase keeps an upset in the pipeline valid or
 sideband bits from suppressing a result or moving it to another crossing.
 
+In phase 5 of n + 11 the fitter also notes from the merge's
+``closed_through`` whether n has closed. A crossing that is still open then
+was held past its forced close, and it gets no result at all, so the framer
+reports its frame slot to the watchdog. The flags of n and n + 1 are kept in
+the voted read state, because the result of n leaves after the read of n + 1.
+
 Every pipeline stage holds at most two wide carry propagate adds in series.
 The per-layer sums of values, weighted values and squared residuals (up to
 eight terms) and the five-term digit sums of ``msf_fit_arith`` go through
@@ -1012,8 +1018,8 @@ counted 13, so no result leaves for a crossing before the first live one.
 With ``resync_load`` the fitter also empties its candidate queue and the valid
 bits of its pipeline and clears the result being gathered.
 
-The voted registers are ``u_read`` (14 bits: warm-up count 4, live read 1,
-read crossing 8, read bank 1), ``u_queue_left`` (3, candidates left to
+The voted registers are ``u_read`` (16 bits: warm-up count 4, live read 1,
+read crossing 8, read bank 1, closed flags 2), ``u_queue_left`` (3, candidates left to
 issue) and ``u_resync_load`` (1, copy of ``resync_load``). The candidate queue contents, the pipeline and the result being
 gathered belong to one crossing and are not voted.
 
@@ -1022,6 +1028,7 @@ Signal                   Dir  W                 Meaning
 =======================  ===  ================  ==========================================
 ``phase``, ``seq``       in   4, 8              timer
 ``xing_bank``            in   16                config
+``closed_through``       in   8                 merge
 ``cand_rd_seq``          out  8
 ``cand_*``               in   —                 collector
 ``hb_rd_seq``            out  8

@@ -698,6 +698,11 @@ of every crossing c. It detects a stall when either of these holds:
   result had not reached the framer. Such a frame is sent with a segment count
   of zero and the flags and status of its crossing.
 
+A crossing n has a fit result only if it had closed when its candidates were
+read at cycle 104. The frame of a crossing that is still open then is sent
+in crossing n + 14 without a fit result, so the check in phase 0 of n + 15
+finds a stall unless a resync has acted since n.
+
 Ghost removal and ranking run at the close, so a crossing that has not closed
 when its frame is sent has no surviving candidates. Its frame carries the
 CANDIDATES flag clear, whatever its cells hold, and the crossing is not

@@ -112,8 +112,11 @@ The ``watchdog_close`` tests make a crossing without a close. They force
 phase 0 of the resync crossing, so crossing 150 and every later one stay
 open. No hits are sent for the crossings between 150 and the resync, which
 wait behind the held close and are discarded, so that no port queue fills.
-The runs are started with ``+merge_deadline_off``, which turns off the merge
-checker's deadline assertion and nothing else. The testbench requires exactly
+The runs are started with ``+merge_deadline_held=150``, which waives the
+merge checker's deadline assertion while crossing 150 is the oldest open
+crossing, and only in the first such stretch of the run. The deadline of every
+other crossing is still checked, and the testbench fails a run whose plusarg
+does not name its held crossing. The testbench requires exactly
 one watchdog resync, no command resync, no forced close and no queue drop,
 and the receiver model expects alignment frames in the 14 slots from the
 resync on.
@@ -279,6 +282,9 @@ The frame of a crossing without a close sent    ``watchdog_close_late`` and
 before the resync, placed by the close check    ``watchdog_close_slot``, both builds
 and by the slot check, CANDIDATES clear on a
 crossing that would overflow
+Closes stopped from one crossing until a        fitter unit test, both builds
+resync, no fit result for any crossing still
+open at its candidate read
 A close marker dropped for bad parity, alone,   merge unit test, both builds
 on one port for two crossings four apart
 under traffic, and with its port idle past

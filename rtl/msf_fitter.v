@@ -28,6 +28,7 @@ module msf_fitter #(
     input [`MSF_PHASE_W-1:0] phase,
     input [`MSF_SEQ_W-1:0] seq,
     input [`MSF_HB_BANKS-1:0] xing_bank,
+    input [`MSF_SEQ_W-1:0] closed_through,
 
     output [          `MSF_SEQ_W-1:0] cand_rd_seq,
     input  [        NUM_SEGMENTS-1:0] cand_valid,
@@ -93,7 +94,7 @@ module msf_fitter #(
   localparam integer QUEUE_LAST = NUM_SEGMENTS - 1;
   localparam [`MSF_SEG_COUNT_W-1:0] QUEUE_FILL = QUEUE_LAST[`MSF_SEG_COUNT_W-1:0];
   localparam WARM_W = 4;
-  localparam READ_W = WARM_W + 1 + `MSF_SEQ_W + 1;
+  localparam READ_W = WARM_W + 1 + `MSF_SEQ_W + 1 + 2;
   localparam [4:0] BIN_HALF = 5'd16;
 
   // Schedule
@@ -153,19 +154,29 @@ module msf_fitter #(
   wire rd_live;
   wire [`MSF_SEQ_W-1:0] rd_seq;
   wire rd_bank;
+  wire [1:0] rd_closed;
   reg [WARM_W-1:0] warm_next;
   reg rd_live_next;
   reg [`MSF_SEQ_W-1:0] rd_seq_next;
   reg rd_bank_next;
+  reg [1:0] rd_closed_next;
   wire read_mismatch;
 
   wire [`MSF_SEQ_W-1:0] rd_seq_load = seq - XING_DELAY;
+
+  // Note in phase 5 whether the read crossing has closed
+  // A crossing still open then was held past its forced close, so it gets no
+  // result and its frame slot reports a missing fit. The flag of n is kept
+  // beside that of n + 1 until the result of n leaves.
+  wire [`MSF_SEQ_W-1:0] rd_close_distance = closed_through - rd_seq;
+  wire rd_closed_now = rd_live && (rd_close_distance <= XING_DELAY);
 
   always @(*) begin
     warm_next = warm;
     rd_live_next = rd_live;
     rd_seq_next = rd_seq;
     rd_bank_next = rd_bank;
+    rd_closed_next = rd_closed;
     if (phase == LAST_PHASE && warm != WARM_DONE) begin
       warm_next = warm + 1'b1;
     end
@@ -174,21 +185,25 @@ module msf_fitter #(
       rd_seq_next  = rd_seq_load;
       rd_bank_next = xing_bank[rd_seq_load[`MSF_HB_BANK_W-1:0]];
     end
+    if (phase == CAND_PHASE) begin
+      rd_closed_next = {rd_closed[0], rd_closed_now};
+    end
     if (resync_load_reg) begin
       warm_next = {WARM_W{1'b0}};
       rd_live_next = 1'b0;
+      rd_closed_next = 2'b00;
     end
   end
 
   msf_tmr_reg #(
       .WIDTH(READ_W),
-      .RESET_VALUE({{WARM_W{1'b0}}, 1'b0, RD_SEQ_RESET, 1'b0})
+      .RESET_VALUE({{WARM_W{1'b0}}, 1'b0, RD_SEQ_RESET, 1'b0, 2'b00})
   ) u_read (
       .clk     (clk),
       .rst     (rst),
       .en      (1'b1),
-      .d       ({warm_next, rd_live_next, rd_seq_next, rd_bank_next}),
-      .q       ({warm, rd_live, rd_seq, rd_bank}),
+      .d       ({warm_next, rd_live_next, rd_seq_next, rd_bank_next, rd_closed_next}),
+      .q       ({warm, rd_live, rd_seq, rd_bank, rd_closed}),
       .mismatch(read_mismatch)
   );
 
@@ -730,7 +745,7 @@ module msf_fitter #(
       m_fit_count_reg <= {`MSF_SEG_COUNT_W{1'b0}};
       m_fit_segments_reg <= {NUM_SEGMENTS * SEG_W{1'b0}};
     end else begin
-      m_fit_valid_reg <= out_now && out_live && !resync_load_reg;
+      m_fit_valid_reg <= out_now && out_live && rd_closed[1] && !resync_load_reg;
       if (out_now) begin
         m_fit_seq_reg <= seq - RESULT_XINGS;
         m_fit_count_reg <= count_next;

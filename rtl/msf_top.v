@@ -533,6 +533,7 @@ module msf_top #(
       .phase(phase),
       .seq(seq),
       .xing_bank(xing_bank),
+      .closed_through(closed_through),
       .cand_rd_seq(cand_rd_seq),
       .cand_valid(cand_valid),
       .cand_slope(cand_slope),

@@ -11,6 +11,7 @@ module msf_fitter_checker #(
     input logic                          resync_load,
     input logic [      `MSF_PHASE_W-1:0] phase,
     input logic [        `MSF_SEQ_W-1:0] seq,
+    input logic [        `MSF_SEQ_W-1:0] closed_through,
     input logic [        `MSF_SEQ_W-1:0] cand_rd_seq,
     input logic [        `MSF_SEQ_W-1:0] hb_rd_seq,
     input logic [      NUM_SEGMENTS-1:0] cand_valid,
@@ -38,6 +39,18 @@ module msf_fitter_checker #(
     last_rd_seq_reg <= cand_rd_seq;
     if (m_fit_valid) begin
       last_fit_seq_reg <= m_fit_seq;
+    end
+  end
+
+  // Note whether each crossing had closed when its candidates were read
+  logic closed_at_read[256];
+  logic [`MSF_SEQ_W-1:0] read_close_distance;
+
+  assign read_close_distance = closed_through - cand_rd_seq;
+
+  always_ff @(posedge clk) begin
+    if (phase == CAND_PHASE) begin
+      closed_at_read[cand_rd_seq] <= !read_close_distance[`MSF_SEQ_W-1];
     end
   end
 
@@ -71,7 +84,12 @@ module msf_fitter_checker #(
 
   a_result_every_crossing :
   assert property (@(posedge clk) disable iff (rst || resync_load)
-      m_fit_valid |-> ##XING_CYCLES m_fit_valid && m_fit_seq == last_fit_seq_reg + 1'b1);
+      m_fit_valid && closed_at_read[`MSF_SEQ_W'(m_fit_seq + 1'b1)] |->
+      ##XING_CYCLES m_fit_valid && m_fit_seq == last_fit_seq_reg + 1'b1);
+
+  // A crossing still open at its candidate read has no result
+  a_result_closed :
+  assert property (@(posedge clk) disable iff (rst) m_fit_valid |-> closed_at_read[m_fit_seq]);
 
   // Every segment reaches the result of its own crossing
   a_give_before_out :
@@ -99,6 +117,7 @@ bind msf_fitter msf_fitter_checker #(
     .resync_load   (resync_load_reg),
     .phase         (phase),
     .seq           (seq),
+    .closed_through(closed_through),
     .cand_rd_seq   (cand_rd_seq),
     .hb_rd_seq     (hb_rd_seq),
     .cand_valid    (cand_valid),

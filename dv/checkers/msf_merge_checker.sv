@@ -40,12 +40,31 @@ module msf_merge_checker #(
   reg           pend_error;
   reg     [7:0] pend_distance;
   integer       port;
-  bit           deadline_check;
+  bit           held_given;
+  int           held_crossing;
+  bit           held_open;
+  bit           held_open_reg;
+  bit           held_done;
 
-  // Let a test that holds closes back switch the deadline check off alone
+  // Take the crossing whose close a test holds back
   initial begin
-    deadline_check = !$test$plusargs("merge_deadline_off");
-    if (!deadline_check) $display("merge checker: deadline check off");
+    held_given = $value$plusargs("merge_deadline_held=%d", held_crossing);
+    held_done = 1'b0;
+    held_open_reg = 1'b0;
+    if (held_given) $display("merge checker: deadline of crossing %0d waived", held_crossing);
+  end
+
+  // Waive the deadline while the held crossing is the oldest open one
+  // Crossings behind it cannot close before it, so they are covered too. The
+  // waiver ends for good once the crossing closes or is discarded, so a later
+  // crossing with the same 8-bit number is checked.
+  assign held_open = held_given && !held_done && (closed_through == 8'(held_crossing - 1));
+
+  always @(posedge clk) begin
+    held_open_reg <= held_open;
+    if (held_open_reg && !held_open) begin
+      held_done <= 1'b1;
+    end
   end
 
   assign close_step = m_close_seq - close_last_reg;
@@ -112,7 +131,7 @@ module msf_merge_checker #(
 
   // Close every crossing by its deadline
   a_close_deadline :
-  assert property (@(posedge clk) disable iff (rst || !deadline_check)
+  assert property (@(posedge clk) disable iff (rst || held_open)
       (phase == 0) && !init_busy |-> deadline_distance[7] || (deadline_distance == 8'd0))
   else $error("merge: deadline missed");
 

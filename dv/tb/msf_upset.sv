@@ -776,7 +776,7 @@ module msf_upset #(
     add_voted("u_collector", "u_tag_valid", 8);
     add_voted("u_collector", "u_tag_seq", 64);
     add_voted("u_collector", "u_overflow", 9);
-    add_voted("u_fitter", "u_read", 14);
+    add_voted("u_fitter", "u_read", 16);
     add_voted("u_fitter", "u_queue_left", 3);
     add_voted("u_fitter", "u_resync_load", 1);
     add_voted("u_framer", "u_align", 5);

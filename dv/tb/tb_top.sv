@@ -1312,8 +1312,9 @@ module tb_top #(
   // Hold back the closes of the merge from one crossing on
   // Forcing the merge's close decision low keeps its closed-through number,
   // pending markers and outputs as a merge that stops closing would leave them,
-  // so only the merge checker's deadline check fails, and the run turns it off
-  // with +merge_deadline_off. The force ends in phase 0 of the resync crossing.
+  // so only the merge checker's deadline check fails, and the run waives it for
+  // the held crossing with +merge_deadline_held. The force ends in phase 0 of
+  // the resync crossing.
   localparam integer CloseWatchdogXings = 11;
   localparam integer MarkerWriteCycle = 63;
   int hold_close_xing = -1;
@@ -1377,7 +1378,11 @@ module tb_top #(
   task automatic test_watchdog_close();
     int held = 150;
     int resync = held + CloseWatchdogXings + watchdog_margin;
+    int waived = -1;
     if (watchdog_margin == 0) tb_error("watchdog_close needs WATCHDOG above zero");
+    if (!$value$plusargs("merge_deadline_held=%d", waived) || waived != held) begin
+      tb_error($sformatf("watchdog_close needs +merge_deadline_held=%0d", held));
+    end
     if (resync > held + FrameDelay + 2) resync = held + FrameDelay + 2;
     for (int xing = FirstTrafficXing; xing < FirstTrafficXing + crossings; xing++) begin
       wait_xing(xing);

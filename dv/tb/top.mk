@@ -7,9 +7,9 @@ TOP_PARAMS_large :=
 TOP_PARAMS_small := $(SMALL_PARAMS)
 
 # Plusargs that a test adds to its run, by test name
-TOP_PLUSARGS_watchdog_close := +merge_deadline_off
-TOP_PLUSARGS_watchdog_close_late := +merge_deadline_off
-TOP_PLUSARGS_watchdog_close_slot := +merge_deadline_off
+TOP_PLUSARGS_watchdog_close := +merge_deadline_held=150
+TOP_PLUSARGS_watchdog_close_late := +merge_deadline_held=150
+TOP_PLUSARGS_watchdog_close_slot := +merge_deadline_held=150
 
 # Short runs in make test, as build:test:seed
 TOP_TESTS := \

@@ -266,6 +266,7 @@ module tb_fitter;
   end
 
   // Device under test
+  logic [`MSF_SEQ_W-1:0] closed_through;
   logic [`MSF_SEQ_W-1:0] cand_rd_seq;
   logic [NUM_SEGMENTS-1:0] cand_valid;
   logic [NUM_SEGMENTS*SLOPE_W-1:0] cand_slope;
@@ -302,6 +303,7 @@ module tb_fitter;
       .phase              (phase),
       .seq                (seq),
       .xing_bank          (xing_bank),
+      .closed_through     (closed_through),
       .cand_rd_seq        (cand_rd_seq),
       .cand_valid         (cand_valid),
       .cand_slope         (cand_slope),
@@ -339,6 +341,28 @@ module tb_fitter;
 
   function automatic bit discarded(input int n);
     return resync_xing > 0 && n >= resync_xing - `MSF_CYC_FIT / `MSF_XING_CYCLES && n < resync_xing;
+  endfunction
+
+  // Merge close model
+  // Crossing n closes at cycle 72, in phase 0 of n + 8. From held_xing on the
+  // closes stop until the resync, as a merge that misses its forced close
+  // would leave them, so the crossings from held_xing whose results are due
+  // before the resync must get none.
+  localparam int CloseXings = 8;
+  int held_xing = -1;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      closed_through <= `MSF_SEQ_W'(-CloseXings);
+    end else if (phase == `MSF_LAST_PHASE) begin
+      if (held_xing < 0 || xing + 1 - CloseXings < held_xing || xing + 1 >= resync_xing) begin
+        closed_through <= seq + 1'b1 - `MSF_SEQ_W'(CloseXings);
+      end
+    end
+  end
+
+  function automatic bit held(input int n);
+    return held_xing >= 0 && n >= held_xing && !discarded(n) && n < resync_xing;
   endfunction
 
   // Count corrected upsets
@@ -519,6 +543,8 @@ module tb_fitter;
       end else if (discarded(n) && xing >= resync_xing) begin
         resync_results++;
         error($sformatf("result for crossing %0d discarded by the resync", n));
+      end else if (held(n)) begin
+        error($sformatf("result for crossing %0d, which never closed", n));
       end else begin
         if (seen[n]) error($sformatf("second result for crossing %0d", n));
         seen[n] = 1'b1;
@@ -583,8 +609,9 @@ module tb_fitter;
 
     // Resync in mid-traffic and flip voted bits throughout
     resync_xing = (2 * num_xings) / 3 + 1;
-    $display("tb_fitter: second pass, %0d crossings, resync at crossing %0d", num_xings,
-             resync_xing);
+    held_xing = resync_xing - `MSF_CYC_FIT / `MSF_XING_CYCLES - 3;
+    $display("tb_fitter: second pass, %0d crossings, closes held from %0d, resync at crossing %0d",
+             num_xings, held_xing, resync_xing);
     for (int cycle_left = (num_xings + `MSF_FRAME_DELAY) * `MSF_XING_CYCLES; cycle_left > 0;) begin
       int gap = $urandom_range(3, 40);
       if (gap > cycle_left) gap = cycle_left;
@@ -600,6 +627,8 @@ module tb_fitter;
     for (int n = 0; n < num_xings; n++) begin
       if (discarded(n)) begin
         if (seen[n]) error($sformatf("crossing %0d was fitted across the resync", n));
+      end else if (held(n)) begin
+        if (seen[n]) error($sformatf("crossing %0d was fitted without a close", n));
       end else if (!seen[n]) error($sformatf("no result for crossing %0d", n));
       // The cluster presented with the resync is removed uncounted, so a
       // discarded crossing may count one overflow fewer.
