@@ -1005,6 +1005,24 @@ was held past its forced close, and it gets no result at all, so the framer
 reports its frame slot to the watchdog. The flags of n and n + 1 are kept in
 the voted read state, because the result of n leaves after the read of n + 1.
 
+The datapath is split over four modules below ``msf_fitter``, which keeps the
+read and issue control, the sums, the rounding, the chi-square sum, the grading
+and the result.
+
+======================  =====================================================
+Module                  Stages
+======================  =====================================================
+``msf_fit_road``        offsets of the candidate's slope, road centres, one
+                        ``msf_fit_select`` per layer, hit values and weighted
+                        values (``u_road``)
+``msf_fit_select``      nearest hit of one layer in its road
+                        (``u_road.g_layer[l].u_select``)
+``msf_fit_arith``       one coefficient product pair (``u_arith_slope``,
+                        ``u_arith_inter``)
+``msf_fit_residual``    residual of every layer, clamp and square
+                        (``u_residual``)
+======================  =====================================================
+
 Every pipeline stage holds at most two wide carry propagate adds in series.
 The per-layer sums of values, weighted values and squared residuals (up to
 eight terms) and the five-term digit sums of ``msf_fit_arith`` go through

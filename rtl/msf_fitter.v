@@ -72,7 +72,6 @@ module msf_fitter #(
   localparam SLOPE_FIT_W = `MSF_FIT_SLOPE_W;
   localparam SLOPE_FRAC = 6;
   localparam SLOPE_SHIFT = FRAC - SLOPE_FRAC;
-  localparam CENTRE_W = CENT_W + 2;
   localparam VAL_W = CENT_W + 1;
   localparam ZV_W = Z_W + VAL_W;
   localparam NUM_W = LAYER_W + 1;
@@ -80,9 +79,6 @@ module msf_fitter #(
   localparam OP_W = ZV_W + LAYER_W;
   localparam PROD_W = COEF_W + OP_W + 1;
   localparam INTER_W = FIT_INT_W + 1;
-  localparam RES_W = INTER_W + 1;
-  localparam SZ_W = SLOPE_FIT_W + Z_W;
-  localparam ERR_W = RES_W + SLOPE_FRAC + 1;
   localparam ERR_ABS_W = 11;
   localparam SQ_W = 2 * ERR_ABS_W;
   localparam SQ_SUM_W = SQ_W + LAYER_W;
@@ -284,55 +280,47 @@ module msf_fitter #(
     end
   end
 
-  // Centre the road of every layer
-  // One decoded entry of both banks selects the offset, which keeps the
-  // fanout of the bank register small.
-  localparam TABLE_ROWS = 2 * NUM_SLOPES;
-  wire [CENTRE_W-1:0] issue_base = {{(CENTRE_W - BIN_W - 5) {1'b0}}, issue_bin, BIN_HALF};
-  wire [TABLE_ROWS-1:0] issue_row_hot = {{(TABLE_ROWS - 1) {1'b0}}, 1'b1} << {rd_bank, issue_slope};
-  wire [NUM_LAYERS*CENTRE_W-1:0] centre_next;
-  reg [NUM_LAYERS*CENTRE_W-1:0] centre_reg;
-  reg [NUM_LAYERS*OFFSET_CODE_W-1:0] issue_codes;
-  reg [OFFSET_CODE_W-1:0] row_code;
-  wire [NUM_LAYERS-1:0] issue_offset_double;
+  // Centre the roads and choose the nearest hits
+  wire issue_offset_err;
+  wire [NUM_LAYERS-1:0] pick_hit;
+  wire [NUM_LAYERS*VAL_W-1:0] hit_value;
+  wire [NUM_LAYERS*ZV_W-1:0] hit_weighted;
+  wire [NUM_LAYERS-1:0] hit_mask;
+  wire [NUM_W-1:0] hit_count;
 
-  always @(*) begin : road_codes
-    integer layer;
-    integer row;
-    issue_codes = {NUM_LAYERS * OFFSET_CODE_W{1'b0}};
-    for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
-      for (row = 0; row < TABLE_ROWS; row = row + 1) begin
-        row_code = offsets[(((row/NUM_SLOPES)*NUM_LAYERS+layer)*NUM_SLOPES+row%NUM_SLOPES)*OFFSET_CODE_W+:OFFSET_CODE_W];
-        issue_codes[layer*OFFSET_CODE_W+:OFFSET_CODE_W] = issue_codes[layer*OFFSET_CODE_W+:OFFSET_CODE_W] |
-            ({OFFSET_CODE_W{issue_row_hot[row]}} & row_code);
-      end
-    end
-  end
-
-  // Correct the selected offset of every layer
-  genvar gc;
-  generate
-    for (gc = 0; gc < NUM_LAYERS; gc = gc + 1) begin : g_road_offset
-      wire [OFFSET_W-1:0] issue_offset;
-      /* verilator lint_off UNUSEDSIGNAL */
-      // A single error is corrected in place and never reported by a reader.
-      wire issue_offset_single;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      msf_secded_dec #(
-          .DATA_W (OFFSET_W),
-          .CHECK_W(`MSF_ECC_OFFSET_W)
-      ) u_offset_dec (
-          .code(issue_codes[gc*OFFSET_CODE_W+:OFFSET_CODE_W]),
-          .data(issue_offset),
-          .single_err(issue_offset_single),
-          .double_err(issue_offset_double[gc])
-      );
-
-      assign centre_next[gc*CENTRE_W+:CENTRE_W] = issue_base +
-          {{(CENTRE_W - OFFSET_W) {issue_offset[OFFSET_W-1]}}, issue_offset};
-    end
-  endgenerate
+  msf_fit_road #(
+      .NUM_LAYERS   (NUM_LAYERS),
+      .NUM_SLOPES   (NUM_SLOPES),
+      .HB_SLOTS     (HB_SLOTS),
+      .CENT_W       (CENT_W),
+      .BIN_W        (BIN_W),
+      .LAYER_W      (LAYER_W),
+      .SLOPE_W      (SLOPE_W),
+      .OFFSET_W     (OFFSET_W),
+      .OFFSET_CODE_W(OFFSET_CODE_W),
+      .VAL_W        (VAL_W),
+      .ZV_W         (ZV_W),
+      .NUM_W        (NUM_W)
+  ) u_road (
+      .clk             (clk),
+      .issue_bank      (rd_bank),
+      .issue_slope     (issue_slope),
+      .issue_bin       (issue_bin),
+      .road_bank       (side_reg[ST_ROAD][SIDE_BANK]),
+      .pick_bank       (side_reg[ST_PICK][SIDE_BANK]),
+      .pick_bin        (side_reg[ST_PICK][SIDE_BIN+:BIN_W]),
+      .offsets         (offsets),
+      .z_pos           (z_pos),
+      .road_width      (road_width),
+      .hb_rd_valid     (hb_rd_valid),
+      .hb_rd_centroid  (hb_rd_centroid),
+      .issue_offset_err(issue_offset_err),
+      .pick_mask       (pick_hit),
+      .hit_value       (hit_value),
+      .hit_weighted    (hit_weighted),
+      .hit_mask        (hit_mask),
+      .hit_count       (hit_count)
+  );
 
   // Report a double error of an offset or a coefficient set with the
   // candidate's crossing, once the coefficients are back
@@ -347,7 +335,7 @@ module msf_fitter #(
       table_err_seq_reg <= {`MSF_SEQ_W{1'b0}};
     end else begin
       offset_err_reg <= {
-        offset_err_reg[ST_VALUE-1:ST_ROAD], issue_valid && issue_cand && |issue_offset_double
+        offset_err_reg[ST_VALUE-1:ST_ROAD], issue_valid && issue_cand && issue_offset_err
       };
       table_err_valid_reg <= offset_err_reg[ST_VALUE] ||
           (valid_reg[ST_VALUE] && side_reg[ST_VALUE][SIDE_CAND] && coef_rd_err);
@@ -356,80 +344,27 @@ module msf_fitter #(
   end
 
   assign table_err_valid = table_err_valid_reg;
-  assign table_err_seq   = table_err_seq_reg;
-
-  always @(posedge clk) begin
-    centre_reg <= centre_next;
-  end
-
-  // Choose the nearest hit per layer
-  wire road_bank = side_reg[ST_ROAD][SIDE_BANK];
-  wire [`MSF_ROAD_W-1:0] road_limit = road_bank ? road_width[`MSF_ROAD_W+:`MSF_ROAD_W]
-      : road_width[0+:`MSF_ROAD_W];
-  wire [NUM_LAYERS-1:0] pick_hit;
-  wire [NUM_LAYERS*CENT_W-1:0] pick_centroid;
-
-  genvar gl;
-  generate
-    for (gl = 0; gl < NUM_LAYERS; gl = gl + 1) begin : g_layer
-      msf_fit_select #(
-          .HB_SLOTS(HB_SLOTS),
-          .CENT_W  (CENT_W),
-          .CENTRE_W(CENTRE_W)
-      ) u_select (
-          .clk          (clk),
-          .road_centre  (centre_reg[gl*CENTRE_W+:CENTRE_W]),
-          .road_width   (road_limit),
-          .slot_valid   (hb_rd_valid[gl*HB_SLOTS+:HB_SLOTS]),
-          .slot_centroid(hb_rd_centroid[gl*HB_SLOTS*CENT_W+:HB_SLOTS*CENT_W]),
-          .hit          (pick_hit[gl]),
-          .centroid     (pick_centroid[gl*CENT_W+:CENT_W])
-      );
-    end
-  endgenerate
+  assign table_err_seq = table_err_seq_reg;
 
   // Read the coefficients of the chosen mask
-  wire pick_bank = side_reg[ST_PICK][SIDE_BANK];
-
   assign coef_rd_valid = valid_reg[ST_PICK] && side_reg[ST_PICK][SIDE_CAND];
-  assign coef_rd_bank  = pick_bank;
-  assign coef_rd_mask  = pick_hit;
+  assign coef_rd_bank = side_reg[ST_PICK][SIDE_BANK];
+  assign coef_rd_mask = pick_hit;
 
-  // Offset hits from the bin centre, weight by z
-  wire [CENT_W-1:0] pick_base = {side_reg[ST_PICK][SIDE_BIN+:BIN_W], BIN_HALF};
-  reg signed [VAL_W-1:0] value;
-  reg signed [Z_W-1:0] pick_z;
-  reg [NUM_W-1:0] num_next;
-  reg [NUM_LAYERS*VAL_W-1:0] value_next;
-  reg [NUM_LAYERS*ZV_W-1:0] zv_next;
-  reg [NUM_LAYERS*ZV_W-1:0] zv_reg;
-  reg [NUM_LAYERS*VAL_W-1:0] value_reg[ST_VALUE:ST_PROD];
-  reg [NUM_LAYERS-1:0] mask_reg[ST_VALUE:ST_CHI];
-  reg [NUM_W-1:0] num_reg[ST_VALUE:ST_CHI];
-
-  always @(*) begin : hit_values
-    integer layer;
-    num_next = {NUM_W{1'b0}};
-    for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
-      value = pick_hit[layer] ? $signed({1'b0, pick_centroid[layer*CENT_W+:CENT_W]}) -
-          $signed({1'b0, pick_base}) : {VAL_W{1'b0}};
-      pick_z = pick_bank ? z_pos[(NUM_LAYERS+layer)*Z_W+:Z_W] : z_pos[layer*Z_W+:Z_W];
-      value_next[layer*VAL_W+:VAL_W] = value;
-      zv_next[layer*ZV_W+:ZV_W] = value * pick_z;
-      num_next = num_next + pick_hit[layer];
-    end
-  end
+  // Carry the hit values to the later stages
+  reg [NUM_LAYERS*VAL_W-1:0] value_reg[ST_SUM:ST_PROD];
+  reg [NUM_LAYERS-1:0] mask_reg[ST_SUM:ST_CHI];
+  reg [NUM_W-1:0] num_reg[ST_SUM:ST_CHI];
 
   always @(posedge clk) begin : value_shift
     integer stage;
-    value_reg[ST_VALUE] <= value_next;
-    zv_reg <= zv_next;
-    mask_reg[ST_VALUE] <= pick_hit;
-    num_reg[ST_VALUE] <= num_next;
-    for (stage = ST_VALUE + 1; stage <= ST_PROD; stage = stage + 1) begin
+    value_reg[ST_SUM] <= hit_value;
+    mask_reg[ST_SUM]  <= hit_mask;
+    num_reg[ST_SUM]   <= hit_count;
+    for (stage = ST_SUM + 1; stage <= ST_PROD; stage = stage + 1) begin
       value_reg[stage] <= value_reg[stage-1];
     end
-    for (stage = ST_VALUE + 1; stage <= ST_CHI; stage = stage + 1) begin
+    for (stage = ST_SUM + 1; stage <= ST_CHI; stage = stage + 1) begin
       mask_reg[stage] <= mask_reg[stage-1];
       num_reg[stage]  <= num_reg[stage-1];
     end
@@ -492,8 +427,8 @@ module msf_fitter #(
     value_terms = {TREE_TERMS * TREE_W{1'b0}};
     zv_terms = {TREE_TERMS * TREE_W{1'b0}};
     for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
-      value_item = value_reg[ST_VALUE][layer*VAL_W+:VAL_W];
-      zv_item = zv_reg[layer*ZV_W+:ZV_W];
+      value_item = hit_value[layer*VAL_W+:VAL_W];
+      zv_item = hit_weighted[layer*ZV_W+:ZV_W];
       value_terms[layer*TREE_W+:TREE_W] = {{(TREE_W - VAL_W) {value_item[VAL_W-1]}}, value_item};
       zv_terms[layer*TREE_W+:TREE_W] = {{(TREE_W - ZV_W) {zv_item[ZV_W-1]}}, zv_item};
     end
@@ -563,7 +498,6 @@ module msf_fitter #(
       : {inter_raw[PROD_W-FRAC-1], {(INTER_W - 1) {~inter_raw[PROD_W-FRAC-1]}}};
 
   // Add the bin centre
-  wire sat_bank = side_reg[ST_PROD][SIDE_BANK];
   wire signed [INTER_W:0] sat_base = {
     {(INTER_W + 1 - BIN_W - 5) {1'b0}}, side_reg[ST_PROD][SIDE_BIN+:BIN_W], BIN_HALF
   };
@@ -573,30 +507,11 @@ module msf_fitter #(
   wire [FIT_INT_W-1:0] intercept_next = inter_full_fits ? inter_full[FIT_INT_W-1:0]
       : {inter_full[INTER_W], {(FIT_INT_W - 1) {~inter_full[INTER_W]}}};
 
-  reg signed [Z_W-1:0] sat_z;
-  reg signed [VAL_W-1:0] sat_value;
-  reg [NUM_LAYERS*RES_W-1:0] res_next;
-  reg [NUM_LAYERS*SZ_W-1:0] sz_next;
-  reg [NUM_LAYERS*RES_W-1:0] res_reg;
-  reg [NUM_LAYERS*SZ_W-1:0] sz_reg;
   reg [SLOPE_FIT_W-1:0] slope_reg[ST_SAT:ST_CHI];
   reg [FIT_INT_W-1:0] intercept_reg[ST_SAT:ST_CHI];
 
-  always @(*) begin : residual_inputs
-    integer layer;
-    for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
-      sat_z = sat_bank ? z_pos[(NUM_LAYERS+layer)*Z_W+:Z_W] : z_pos[layer*Z_W+:Z_W];
-      sat_value = value_reg[ST_PROD][layer*VAL_W+:VAL_W];
-      res_next[layer*RES_W+:RES_W] = {{(RES_W - VAL_W) {sat_value[VAL_W-1]}}, sat_value}
-          - {inter_sat[INTER_W-1], inter_sat};
-      sz_next[layer*SZ_W+:SZ_W] = slope_sat * sat_z;
-    end
-  end
-
   always @(posedge clk) begin : fit_shift
     integer stage;
-    res_reg <= res_next;
-    sz_reg <= sz_next;
     slope_reg[ST_SAT] <= slope_sat;
     intercept_reg[ST_SAT] <= intercept_next;
     for (stage = ST_SAT + 1; stage <= ST_CHI; stage = stage + 1) begin
@@ -605,48 +520,28 @@ module msf_fitter #(
     end
   end
 
-  // Form residuals, clamp large ones
-  localparam signed [ERR_W-1:0] ERR_LIMIT = 1 << ERR_ABS_W;
-  reg signed [RES_W-1:0] res_item;
-  reg signed [SZ_W-1:0] sz_item;
-  reg signed [ERR_W-1:0] err;
-  reg err_big;
-  reg [NUM_LAYERS*ERR_ABS_W-1:0] err_abs_next;
-  reg err_big_next;
-  reg [NUM_LAYERS*ERR_ABS_W-1:0] err_abs_reg;
-  reg err_big_reg;
+  // Square the residual of every layer
+  wire [NUM_LAYERS*SQ_W-1:0] residual_square;
+  wire residual_big;
 
-  always @(*) begin : residuals
-    integer layer;
-    err_big_next = 1'b0;
-    for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
-      res_item = res_reg[layer*RES_W+:RES_W];
-      sz_item = sz_reg[layer*SZ_W+:SZ_W];
-      err = {res_item[RES_W-1], res_item, {SLOPE_FRAC{1'b0}}} - {{(ERR_W - SZ_W) {sz_item[SZ_W-1]}}, sz_item};
-      err_big = mask_reg[ST_SAT][layer] && (err >= ERR_LIMIT || err <= -ERR_LIMIT);
-      err_big_next = err_big_next || err_big;
-      err_abs_next[layer*ERR_ABS_W+:ERR_ABS_W] = mask_reg[ST_SAT][layer] && !err_big
-          ? (err[ERR_W-1] ? -err[ERR_ABS_W-1:0] : err[ERR_ABS_W-1:0]) : {ERR_ABS_W{1'b0}};
-    end
-  end
-
-  always @(posedge clk) begin
-    err_abs_reg <= err_abs_next;
-    err_big_reg <= err_big_next;
-  end
-
-  // Square residuals
-  reg [NUM_LAYERS*SQ_W-1:0] square_reg;
-  reg square_big_reg;
-
-  always @(posedge clk) begin : squares
-    integer layer;
-    for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
-      square_reg[layer*SQ_W+:SQ_W] <= err_abs_reg[layer*ERR_ABS_W+:ERR_ABS_W]
-          * err_abs_reg[layer*ERR_ABS_W+:ERR_ABS_W];
-    end
-    square_big_reg <= err_big_reg;
-  end
+  msf_fit_residual #(
+      .NUM_LAYERS(NUM_LAYERS),
+      .VAL_W     (VAL_W),
+      .INTER_W   (INTER_W),
+      .SLOPE_FRAC(SLOPE_FRAC),
+      .ERR_ABS_W (ERR_ABS_W),
+      .SQ_W      (SQ_W)
+  ) u_residual (
+      .clk       (clk),
+      .bank      (side_reg[ST_PROD][SIDE_BANK]),
+      .z_pos     (z_pos),
+      .value     (value_reg[ST_PROD]),
+      .mask      (mask_reg[ST_SAT]),
+      .slope     (slope_sat),
+      .intercept (inter_sat),
+      .square    (residual_square),
+      .square_big(residual_big)
+  );
 
   // Sum squares into the chi-square
   reg [TREE_TERMS*TREE_W-1:0] square_terms;
@@ -661,13 +556,15 @@ module msf_fitter #(
     integer layer;
     square_terms = {TREE_TERMS * TREE_W{1'b0}};
     for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
-      square_terms[layer*TREE_W+:TREE_W] = {{(TREE_W - SQ_W) {1'b0}}, square_reg[layer*SQ_W+:SQ_W]};
+      square_terms[layer*TREE_W+:TREE_W] = {
+        {(TREE_W - SQ_W) {1'b0}}, residual_square[layer*SQ_W+:SQ_W]
+      };
     end
     square_total = tree_sum(square_terms);
     square_sum   = square_total[SQ_SUM_W-1:0];
   end
 
-  wire chi2_over = square_big_reg || square_sum[SQ_SUM_W-1:CHI2_SHIFT] > CHI2_MAX;
+  wire chi2_over = residual_big || square_sum[SQ_SUM_W-1:CHI2_SHIFT] > CHI2_MAX;
 
   always @(posedge clk) begin
     chi2_reg <= chi2_over ? CHI2_TOP : square_sum[CHI2_SHIFT+:CHI2_W];

@@ -29,6 +29,8 @@ rtl/msf_rank_merge.v
 rtl/msf_rank_engine.v
 rtl/msf_collector.v
 rtl/msf_fit_select.v
+rtl/msf_fit_road.v
+rtl/msf_fit_residual.v
 rtl/msf_fit_arith.v
 rtl/msf_fitter.v
 rtl/msf_crc16.v

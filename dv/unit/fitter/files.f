@@ -6,6 +6,8 @@ rtl/msf_secded_dec.v
 dv/tb/msf_ecc_pkg.sv
 rtl/msf_fit_arith.v
 rtl/msf_fit_select.v
+rtl/msf_fit_road.v
+rtl/msf_fit_residual.v
 rtl/msf_fitter.v
 rtl/msf_hitbuf.v
 dv/checkers/msf_fitter_checker.sv
