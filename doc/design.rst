@@ -999,11 +999,14 @@ reaches the result in phase 3, so the pipeline has one cycle to spare.
 Presenting the result at a fixed phase keeps an upset in the pipeline valid or
 sideband bits from suppressing a result or moving it to another crossing.
 
-In phase 5 of n + 11 the fitter also notes from the merge's
-``closed_through`` whether n has closed. A crossing that is still open then
-was held past its forced close, and it gets no result at all, so the framer
-reports its frame slot to the watchdog. The flags of n and n + 1 are kept in
-the voted read state, because the result of n leaves after the read of n + 1.
+In phase 5 of n + 11 the fitter also notes whether n has closed, which holds
+when the merge's ``closed_through`` is 0 to 11 crossings past n. A crossing
+that is still open then has missed its forced close at cycle 90. It gets no
+result at all, so the framer reports its frame slot to the watchdog. The flags
+of n and n + 1 are kept in the voted read state, because the result of n
+leaves after the read of n + 1. A merge that stops closing for more than 244
+crossings wraps that distance, and empty results for the open crossings
+resume. The watchdog, if enabled, has resynced long before.
 
 The datapath is split over four modules below ``msf_fitter``, which keeps the
 read and issue control, the sums, the rounding, the chi-square sum, the grading
@@ -1037,8 +1040,9 @@ With ``resync_load`` the fitter also empties its candidate queue and the valid
 bits of its pipeline and clears the result being gathered.
 
 The voted registers are ``u_read`` (16 bits: warm-up count 4, live read 1,
-read crossing 8, read bank 1, closed flags 2), ``u_queue_left`` (3, candidates left to
-issue) and ``u_resync_load`` (1, copy of ``resync_load``). The candidate queue contents, the pipeline and the result being
+read crossing 8, read bank 1, closed flags 2), ``u_queue_left`` (3,
+candidates left to issue) and ``u_resync_load`` (1, copy of
+``resync_load``). The candidate queue contents, the pipeline and the result being
 gathered belong to one crossing and are not voted.
 
 =======================  ===  ================  ==========================================
