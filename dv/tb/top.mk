@@ -100,8 +100,7 @@ $(foreach run,$(TOP_LOSS_TESTS) $(TOP_EFFICIENCY_TESTS),$(eval $(call TOP_RUN_RU
 # Runs that fail today or have not yet been seen to finish, each listed in
 # the README's known issues. make test-known runs them and reports each one
 # without failing.
-TOP_KNOWN_FAILING := large:watchdog_close_slot:1 \
-                     large:pairs:1 small:pairs:1 large:same_cell:1 large:epoch_rewrite:1
+TOP_KNOWN_FAILING := large:pairs:1 small:pairs:1 large:same_cell:1 large:epoch_rewrite:1
 TOP_CI_TESTS := $(filter-out $(TOP_KNOWN_FAILING),$(TOP_TESTS))
 
 test-top: $(foreach run,$(TOP_CI_TESTS),top-$(call top_name,$(run)))
