@@ -7,9 +7,9 @@ TOP_PARAMS_large :=
 TOP_PARAMS_small := $(SMALL_PARAMS)
 
 # Plusargs that a test adds to its run, by test name
-TOP_PLUSARGS_watchdog_close := +merge_deadline_off
-TOP_PLUSARGS_watchdog_close_late := +merge_deadline_off
-TOP_PLUSARGS_watchdog_close_slot := +merge_deadline_off
+TOP_PLUSARGS_watchdog_close := +merge_deadline_held=150
+TOP_PLUSARGS_watchdog_close_late := +merge_deadline_held=150
+TOP_PLUSARGS_watchdog_close_slot := +merge_deadline_held=150
 
 # Short runs in make test, as build:test:seed
 TOP_TESTS := \
@@ -102,8 +102,7 @@ $(foreach run,$(TOP_LOSS_TESTS) $(TOP_EFFICIENCY_TESTS),$(eval $(call TOP_RUN_RU
 # Runs that fail today or have not yet been seen to finish, each listed in
 # the README's known issues. make test-known runs them and reports each one
 # without failing.
-TOP_KNOWN_FAILING := large:watchdog_close_slot:1 small:watchdog_close_slot:1 \
-                     large:pairs:1 small:pairs:1 large:same_cell:1 large:epoch_rewrite:1 \
+TOP_KNOWN_FAILING := large:pairs:1 small:pairs:1 large:same_cell:1 large:epoch_rewrite:1 \
                      large:epoch_in_flight:1 small:epoch_in_flight:1 \
                      large:hitbuf_overflow:1
 TOP_CI_TESTS := $(filter-out $(TOP_KNOWN_FAILING),$(TOP_TESTS))
