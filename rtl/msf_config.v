@@ -264,11 +264,20 @@ module msf_config #(
   wire [BANK_LAYER_W-1:0] mask_bank_layer = {addr_bank, mask_layer_field[LAYER_W-1:0]};
   wire [BANK_LAYER_W-1:0] offset_bank_layer = {addr_bank, offset_layer_field[LAYER_W-1:0]};
   wire [BANK_LAYER_W-1:0] z_bank_layer = {addr_bank, z_layer_field[LAYER_W-1:0]};
-  wire [MASK_WORD_INDEX_W-2:0] mask_word = {mask_bank_layer, mask_byte_field[MASK_BYTE_W-1:3]};
+  wire [MASK_WORD_INDEX_W-2:0] mask_word;
   wire [2:0] mask_lane = mask_byte_field[2:0];
   wire [OFFSET_INDEX_W-1:0] offset_item = {offset_bank_layer, offset_slope_field[SLOPE_W-1:0]};
   wire [COEF_ADDR_W-1:0] coef_addr = {addr_bank, coef_mask_field[NUM_LAYERS-1:0]};
   wire [4:0] counter_index = counter_field[4:0];
+
+  // Select the strip-mask word, none below the byte lane when a layer fits one word
+  generate
+    if (MASK_BYTE_W > 3) begin : g_mask_word_field
+      assign mask_word = {mask_bank_layer, mask_byte_field[MASK_BYTE_W-1:3]};
+    end else begin : g_mask_one_word
+      assign mask_word = mask_bank_layer;
+    end
+  endgenerate
 
   // Decode the target register
   reg [TARGET_W-1:0] target;

@@ -434,12 +434,18 @@ module msf_config_tables #(
       wire pair = mask_rd_pair[port];
       wire [HALF_STRIP_W-1:0] odd_half = strip[STRIP_W-1:1];
       wire [HALF_STRIP_W-1:0] even_half = strip[STRIP_W-1:1] + {{(HALF_STRIP_W - 1) {1'b0}}, first_odd};
-      wire [TABLE_INDEX_W-1:0] even_word = {
-        mask_rd_bank[port], layer, even_half[HALF_STRIP_W-1:BIT_W]
-      };
-      wire [TABLE_INDEX_W-1:0] odd_word = {
-        mask_rd_bank[port], layer, odd_half[HALF_STRIP_W-1:BIT_W]
-      };
+      wire [TABLE_INDEX_W-1:0] even_word;
+      wire [TABLE_INDEX_W-1:0] odd_word;
+
+      // Select the word of the layer, none when a layer fits one word (64 strips)
+      if (HALF_STRIP_W > BIT_W) begin : g_word_field
+        assign even_word = {mask_rd_bank[port], layer, even_half[HALF_STRIP_W-1:BIT_W]};
+        assign odd_word  = {mask_rd_bank[port], layer, odd_half[HALF_STRIP_W-1:BIT_W]};
+      end else begin : g_one_word
+        assign even_word = {mask_rd_bank[port], layer};
+        assign odd_word  = {mask_rd_bank[port], layer};
+      end
+
       wire [WORD_W-1:0] even_data;
       wire [WORD_W-1:0] odd_data;
       /* verilator lint_off UNUSEDSIGNAL */
