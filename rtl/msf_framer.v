@@ -81,6 +81,39 @@ module msf_framer #(
   localparam [SEQ_W-1:0] EVENT_WINDOW = `MSF_FRAME_DELAY - 1;
   localparam [XING_INDEX_W-1:0] ALIGN_XINGS = `MSF_FRAME_DELAY;
 
+  // Field widths of the frame of each link width
+  localparam FRAME_LARGE = (LINK_W == 32);
+  localparam FRAME_SEGMENTS = FRAME_LARGE ? 4 : 2;
+  localparam FRAME_SLOPE_BIN_W = FRAME_LARGE ? 6 : 5;
+  localparam FRAME_BIN_W = FRAME_LARGE ? 7 : 6;
+  localparam FRAME_MASK_W = FRAME_LARGE ? 8 : 4;
+  localparam FRAME_CHI2_W = FRAME_LARGE ? 8 : 7;
+  localparam FRAME_INT_W = FRAME_LARGE ? 14 : 13;
+  localparam FRAME_STATUS_W = FRAME_LARGE ? 16 : 4;
+  localparam FRAME_COUNT_W = FRAME_LARGE ? 3 : 2;
+  localparam FRAME_SEG_W = FRAME_SLOPE_BIN_W + FRAME_BIN_W + FRAME_MASK_W + `MSF_QUAL_W +
+      FRAME_CHI2_W + `MSF_FIT_SLOPE_W + FRAME_INT_W;
+  localparam FRAME_BLOCK_W = FRAME_SEGMENTS * FRAME_SEG_W;
+
+  // Stop elaboration of a parameter set whose frame cannot be laid out. Each
+  // branch instantiates a module that does not exist, because Verilator only
+  // warns on $fatal when warnings are not fatal.
+  generate
+    if (LINK_W != 16 && LINK_W != 32) begin : g_link_check
+      msf_framer_link_width_unsupported u_stop ();
+    end
+    if (NUM_SEGMENTS < 1 || NUM_SEGMENTS > FRAME_SEGMENTS) begin : g_segment_check
+      msf_framer_segment_count_unsupported u_stop ();
+    end
+    if (SLOPE_W > FRAME_SLOPE_BIN_W || BIN_W > FRAME_BIN_W || NUM_LAYERS > FRAME_MASK_W ||
+        CHI2_W > FRAME_CHI2_W || FIT_INT_W > FRAME_INT_W) begin : g_field_check
+      msf_framer_segment_field_too_wide u_stop ();
+    end
+    if (STATUS_W != FRAME_STATUS_W) begin : g_status_check
+      msf_framer_status_width_unsupported u_stop ();
+    end
+  endgenerate
+
   // Accept an event only for a crossing whose frame is still to be built
   function automatic in_window;
     input [SEQ_W-1:0] current;
@@ -320,14 +353,53 @@ module msf_framer #(
   wire [STATUS_W-1:0] frame_status = xing_status_reg[build_slot*STATUS_W+:STATUS_W];
   wire frame_idle = (frame_count == {COUNT_W{1'b0}}) && (frame_flags == {FLAGS_W{1'b0}});
 
-  // Lay out the frame for the build
+  // Widen each segment to the fields of the frame
+  // Unsigned fields are zero-extended and the signed intercept is
+  // sign-extended, so a receiver reads the same values at every build size.
+  wire [FRAME_BLOCK_W-1:0] frame_segments;
+
+  genvar position;
+  generate
+    for (position = 0; position < FRAME_SEGMENTS; position = position + 1) begin : g_frame_segment
+      localparam FRAME_BASE = (FRAME_SEGMENTS - 1 - position) * FRAME_SEG_W;
+      if (position < NUM_SEGMENTS) begin : g_used
+        wire [SEG_W-1:0] fit_segment = frame_block[(NUM_SEGMENTS-1-position)*SEG_W+:SEG_W];
+        wire [FIT_INT_W-1:0] intercept = fit_segment[0+:FIT_INT_W];
+        wire [`MSF_FIT_SLOPE_W-1:0] slope = fit_segment[FIT_INT_W+:`MSF_FIT_SLOPE_W];
+        wire [CHI2_W-1:0] chi2 = fit_segment[FIT_INT_W+`MSF_FIT_SLOPE_W+:CHI2_W];
+        wire [`MSF_QUAL_W-1:0] quality = fit_segment[FIT_INT_W+`MSF_FIT_SLOPE_W+CHI2_W+:`MSF_QUAL_W];
+        wire [NUM_LAYERS-1:0] layer_mask = fit_segment[SEG_W-SLOPE_W-BIN_W-NUM_LAYERS+:NUM_LAYERS];
+        wire [BIN_W-1:0] bin = fit_segment[SEG_W-SLOPE_W-BIN_W+:BIN_W];
+        wire [SLOPE_W-1:0] slope_bin = fit_segment[SEG_W-SLOPE_W+:SLOPE_W];
+
+        assign frame_segments[FRAME_BASE+:FRAME_SEG_W] = {
+          {(FRAME_SLOPE_BIN_W - SLOPE_W) {1'b0}},
+          slope_bin,
+          {(FRAME_BIN_W - BIN_W) {1'b0}},
+          bin,
+          {(FRAME_MASK_W - NUM_LAYERS) {1'b0}},
+          layer_mask,
+          quality,
+          {(FRAME_CHI2_W - CHI2_W) {1'b0}},
+          chi2,
+          slope,
+          {(FRAME_INT_W - FIT_INT_W) {intercept[FIT_INT_W-1]}},
+          intercept
+        };
+      end else begin : g_unused
+        assign frame_segments[FRAME_BASE+:FRAME_SEG_W] = {FRAME_SEG_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // Lay out the frame for the link width
   wire [FRAME_W-1:0] frame_fields;
-  wire [LINK_W-1:0] align_word;
-  wire [LINK_W-1:0] align_first;
-  reg [PHASE_W-1:0] word_index;
+  wire [ LINK_W-1:0] align_word;
+  wire [ LINK_W-1:0] align_first;
+  reg  [PHASE_W-1:0] word_index;
 
   generate
-    if (LINK_W == 32) begin : g_large
+    if (FRAME_LARGE) begin : g_large
       assign frame_fields = {
         1'b1,
         frame_idle,
@@ -336,7 +408,7 @@ module msf_framer #(
         frame_count,
         frame_flags,
         3'b000,
-        frame_block,
+        frame_segments,
         frame_status
       };
       assign align_word = {`MSF_ALIGN_L_HI, word_index, `MSF_ALIGN_L_LO};
@@ -346,11 +418,11 @@ module msf_framer #(
         1'b1,
         frame_idle,
         frame_bcid,
-        frame_count[1:0],
+        frame_count[FRAME_COUNT_W-1:0],
         frame_epoch,
         frame_flags,
         frame_status,
-        frame_block
+        frame_segments
       };
       assign align_word = {`MSF_ALIGN_S_HI, word_index, `MSF_ALIGN_S_LO};
       assign align_first = {`MSF_ALIGN_S_HI, {PHASE_W{1'b0}}, `MSF_ALIGN_S_LO};
