@@ -17,6 +17,12 @@ LARGE_F := rtl/msf_large.f
 SMALL_F := rtl/msf_small.f
 SMALL_PARAMS := -GNUM_LAYERS=4 -GNUM_STRIPS=256 -GNUM_PORTS=2 -GNUM_SLOPES=32 \
                 -GNUM_BINS=64 -GNUM_SEGMENTS=2 -GLINK_W=16 -GHB_SLOTS=12
+# The reduced build of the layout flow keeps its sizes in its own file list
+REDUCED_F := syn/msf_reduced.f
+REDUCED_PARAMS := $(shell grep '^-G' $(REDUCED_F))
+BUILD_F_large := $(LARGE_F)
+BUILD_F_small := $(SMALL_F)
+BUILD_F_reduced := $(REDUCED_F)
 # C++ optimization of the simulators. Hot files (evaluation) take SIM_OPT and
 # cold files (construction, initial blocks, coverage set-up) take
 # SIM_OPT_SLOW. They go through Verilator's own OPT_FAST and OPT_SLOW, because
@@ -46,7 +52,7 @@ endif
 
 all: lint test elab
 
-# Lint both builds
+# Lint both shipped builds and the reduced build
 lint: lint-verilator lint-slang lint-header
 
 lint-verilator:
@@ -54,24 +60,28 @@ lint-verilator:
 	$(VERILATOR) --lint-only -Wall -f $(LARGE_F) --top-module msf_top
 	@echo "lint: verilator small"
 	$(VERILATOR) --lint-only -Wall -f $(SMALL_F) --top-module msf_top
+	@echo "lint: verilator reduced"
+	$(VERILATOR) --lint-only -Wall -f $(REDUCED_F) --top-module msf_top
 
 lint-slang:
 	@echo "lint: slang large"
 	$(SLANG) --quiet -f $(LARGE_F) --top msf_top
 	@echo "lint: slang small"
 	$(SLANG) --quiet -f $(SMALL_F) --top msf_top
+	@echo "lint: slang reduced"
+	$(SLANG) --quiet -f $(REDUCED_F) --top msf_top
 
 lint-header:
 	@echo "lint: register header"
 	$(GCC) -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c sw/msf_regs.h
 
-# Elaborate both builds in Yosys
-elab: $(BUILD)/elab_large.ok $(BUILD)/elab_small.ok
+# Elaborate every build in Yosys
+elab: $(BUILD)/elab_large.ok $(BUILD)/elab_small.ok $(BUILD)/elab_reduced.ok
 
-$(BUILD)/elab_%.ok: rtl/*.v rtl/*.vh rtl/*.f syn/elab.tcl
+$(BUILD)/elab_%.ok: rtl/*.v rtl/*.vh rtl/*.f $(REDUCED_F) syn/elab.tcl
 	@mkdir -p $(BUILD)
 	@echo "elab: $*"
-	$(YOSYS) -q -l $(BUILD)/elab_$*.log -c syn/elab.tcl -- rtl/msf_$*.f
+	$(YOSYS) -q -l $(BUILD)/elab_$*.log -c syn/elab.tcl -- $(BUILD_F_$*)
 	@touch $@
 
 # Unit tests of the hardest units
