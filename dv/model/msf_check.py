@@ -217,9 +217,13 @@ def frame_problems(build, frame):
     idle = 1 if frame["count"] == 0 and frame["flags"] == 0 else 0
     if frame["idle"] != idle:
         problems.append(f"idle bit {frame['idle']}, expected {idle}")
-    for index in range(frame["count"], build.segments):
-        if any(frame["segments"][index].values()):
-            problems.append(f"unused segment slot {index} not zero")
+    for index, fields in enumerate(frame["segments"]):
+        if index >= frame["count"]:
+            if any(fields.values()):
+                problems.append(f"unused segment slot {index} not zero")
+            continue
+        for name in msf.field_overflows(build, fields):
+            problems.append(f"segment {index} {name} {fields[name]} not extended from the build's width")
     return problems
 
 

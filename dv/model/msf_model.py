@@ -8,13 +8,36 @@ import numpy as np
 from msf_crc import crc16, crc16_words
 
 
+class Frame:
+    """Field widths of the frame of one link width."""
+
+    def __init__(self, link_width, segments, slope_bin_width, intercept_bin_width, mask_width,
+                 chi2_width, intercept_width, status_width, count_width):
+        self.link_width = link_width
+        self.segments = segments
+        self.status_width = status_width
+        self.count_width = count_width
+
+        # Segment fields, most significant first
+        self.segment_fields = (
+            ("slope_bin", slope_bin_width, False),
+            ("intercept_bin", intercept_bin_width, False),
+            ("mask", mask_width, False),
+            ("quality", 2, False),
+            ("chi2", chi2_width, False),
+            ("slope", SLOPE_WIDTH, True),
+            ("intercept", intercept_width, True),
+        )
+        self.segment_width = sum(width for _, width, _ in self.segment_fields)
+
+
 class Build:
     """Sizes of one build."""
 
     def __init__(self, name, layers, strips, ports, slopes, bins, segments,
                  link_width, hb_slots, strip_width, cent_width, offset_width,
                  slope_bin_width, intercept_bin_width, chi2_width, status_width,
-                 track_layers):
+                 track_layers, build_value):
         self.name = name
         self.layers = layers
         self.strips = strips
@@ -35,9 +58,11 @@ class Build:
         self.status_max = (1 << status_width) - 1
         self.intercept_width = cent_width + 2
         self.track_layers = track_layers
+        self.build_value = build_value
         self.word_mask = (1 << link_width) - 1
+        self.frame = FRAMES[link_width]
 
-        # Segment fields, most significant first
+        # Segment fields, most significant first, at the widths of the build
         self.segment_fields = (
             ("slope_bin", slope_bin_width, False),
             ("intercept_bin", intercept_bin_width, False),
@@ -47,23 +72,39 @@ class Build:
             ("slope", SLOPE_WIDTH, True),
             ("intercept", self.intercept_width, True),
         )
-        self.segment_width = sum(width for _, width, _ in self.segment_fields)
-        self.block_width = segments * self.segment_width
+        frame_widths = {name: width for name, width, _ in self.frame.segment_fields}
+        if (segments > self.frame.segments or status_width != self.frame.status_width
+                or any(width > frame_widths[name] for name, width, _ in self.segment_fields)):
+            raise ValueError(f"{name} build does not fit the frame of a {link_width}-bit link")
 
 
 SLOPE_WIDTH = 11
 
+# Frame layouts by link width
+FRAMES = {
+    32: Frame(32, segments=4, slope_bin_width=6, intercept_bin_width=7, mask_width=8,
+              chi2_width=8, intercept_width=14, status_width=16, count_width=3),
+    16: Frame(16, segments=2, slope_bin_width=5, intercept_bin_width=6, mask_width=4,
+              chi2_width=7, intercept_width=13, status_width=4, count_width=2),
+}
+
+# Build sizes, read by the configuration generator as well
 BUILDS = {
     "large": Build("large", layers=8, strips=512, ports=4, slopes=64, bins=128,
                    segments=4, link_width=32, hb_slots=8, strip_width=9,
                    cent_width=12, offset_width=13, slope_bin_width=6,
                    intercept_bin_width=7, chi2_width=8, status_width=16,
-                   track_layers=6),
+                   track_layers=6, build_value=0),
     "small": Build("small", layers=4, strips=256, ports=2, slopes=32, bins=64,
                    segments=2, link_width=16, hb_slots=12, strip_width=8,
                    cent_width=11, offset_width=12, slope_bin_width=5,
                    intercept_bin_width=6, chi2_width=7, status_width=4,
-                   track_layers=3),
+                   track_layers=3, build_value=1),
+    "reduced": Build("reduced", layers=4, strips=64, ports=2, slopes=4, bins=16,
+                     segments=2, link_width=16, hb_slots=8, strip_width=6,
+                     cent_width=9, offset_width=10, slope_bin_width=2,
+                     intercept_bin_width=4, chi2_width=7, status_width=4,
+                     track_layers=3, build_value=1),
 }
 
 # Crossing schedule
@@ -602,7 +643,7 @@ class Registers:
             elif kind == "twelve":
                 value = self.register(base, 2) & 0xFFF
             elif kind == "build":
-                value = 0 if self.build.name == "large" else 1
+                value = self.build.build_value
             elif kind == "byte":
                 value = self.register(base, 1)
             elif kind == "scrub":
@@ -858,16 +899,17 @@ class CrossingResult:
 # Frame packing
 
 def pack_segment(build, fields):
+    """Place each field in the low bits of its frame field, sign-extending the signed ones."""
     value = 0
-    for name, width, _ in build.segment_fields:
+    for name, width, _ in build.frame.segment_fields:
         value = (value << width) | (fields[name] & ((1 << width) - 1))
     return value
 
 
 def unpack_segment(build, value):
     fields = {}
-    shift = build.segment_width
-    for name, width, is_signed in build.segment_fields:
+    shift = build.frame.segment_width
+    for name, width, is_signed in build.frame.segment_fields:
         shift -= width
         raw = (value >> shift) & ((1 << width) - 1)
         fields[name] = signed(raw, width) if is_signed else raw
@@ -876,15 +918,15 @@ def unpack_segment(build, value):
 
 def pack_block(build, segments):
     block = 0
-    for index in range(build.segments):
+    for index in range(build.frame.segments):
         value = pack_segment(build, segments[index]) if index < len(segments) else 0
-        block = (block << build.segment_width) | value
+        block = (block << build.frame.segment_width) | value
     return block
 
 
 def frame_crc(build, words, status):
-    """Return the CRC of words 0 to 7, followed by the status in the large build."""
-    if build.name == "large":
+    """Return the CRC of words 0 to 7, followed by the status in the 32-bit frame."""
+    if build.link_width == 32:
         data = b"".join(word.to_bytes(4, "big") for word in words[:8]) + status.to_bytes(2, "big")
         return crc16(data)
     return crc16_words(words[:8], build.link_width)
@@ -896,7 +938,7 @@ def pack_frame(build, bcid, epoch, flags, status, segments):
     idle = 1 if count == 0 and flags == 0 else 0
     block = pack_block(build, segments)
     status = min(status, build.status_max)
-    if build.name == "large":
+    if build.link_width == 32:
         head = (1 << 31 | idle << 30 | (bcid & 0xFFF) << 18 | (epoch & 0xF) << 14
                 | count << 11 | (flags & 0xFF) << 3)
         words = [head]
@@ -911,7 +953,7 @@ def pack_frame(build, bcid, epoch, flags, status, segments):
 
 
 def alignment_frame(build):
-    if build.name == "large":
+    if build.link_width == 32:
         return tuple(0x3CA50000 | word << 12 | 0x5C3 for word in range(FRAME_WORDS))
     return tuple(0x3000 | word << 8 | 0xA5 for word in range(FRAME_WORDS))
 
@@ -921,7 +963,7 @@ def decode_frame(build, words):
     if tuple(words) == alignment_frame(build):
         return {"alignment": True}
     frame = {"alignment": False}
-    if build.name == "large":
+    if build.link_width == 32:
         head = words[0]
         frame["header"] = head >> 31 & 1
         frame["idle"] = head >> 30 & 1
@@ -952,11 +994,23 @@ def decode_frame(build, words):
     frame["crc_expected"] = frame_crc(build, words, frame["status"])
     frame["block"] = block
     frame["segments"] = []
-    for index in range(build.segments):
-        shift = build.segment_width * (build.segments - 1 - index)
-        value = (block >> shift) & ((1 << build.segment_width) - 1)
+    segment_width = build.frame.segment_width
+    for index in range(build.frame.segments):
+        shift = segment_width * (build.frame.segments - 1 - index)
+        value = (block >> shift) & ((1 << segment_width) - 1)
         frame["segments"].append(unpack_segment(build, value))
     return frame
+
+
+def field_overflows(build, fields):
+    """Names of segment fields whose value needs more than the build's own width."""
+    names = []
+    for name, width, is_signed in build.segment_fields:
+        value = fields[name]
+        low, high = (-(1 << (width - 1)), (1 << (width - 1)) - 1) if is_signed else (0, (1 << width) - 1)
+        if not low <= value <= high:
+            names.append(name)
+    return names
 
 
 def format_flags(flags):

@@ -110,6 +110,32 @@ def test_small_frame():
     check("small idle frame", list(idle.words), words)
 
 
+def test_reduced_frame():
+    build = msf.BUILDS["reduced"]
+    fields = {"slope_bin": 3, "intercept_bin": 15, "mask": 0xB, "quality": 2, "chi2": 100,
+              "slope": -5, "intercept": -300}
+
+    # Small-frame fields, the 11-bit intercept sign-extended to 13 bits
+    segment = (3 << 43 | 15 << 37 | 0xB << 33 | 2 << 31 | 100 << 24 | (2048 - 5) << 13
+               | (8192 - 300))
+    block = segment << 48
+    words = [0x8000 | 77 << 2 | 1, 0x2000 | 0x40 << 4 | 9]
+    words += [block >> (16 * (5 - word)) & 0xFFFF for word in range(6)]
+    words.append(bitwise_crc(words, 16))
+    frame = msf.pack_frame(build, 77, 2, 0x40, 9, [fields])
+    check("reduced frame words", list(frame), words)
+    decoded = msf.decode_frame(build, frame)
+    check("reduced frame fields", decoded["segments"][0], fields)
+    check("reduced frame fits its fields", msf.field_overflows(build, decoded["segments"][0]), [])
+
+    # An intercept zero-extended from 11 bits reads as a value the build cannot produce
+    zero_extended = list(words)
+    zero_extended[4] = words[4] & ~0x1800
+    decoded = msf.decode_frame(build, zero_extended)
+    check("reduced frame zero-extended intercept", msf.field_overflows(build, decoded["segments"][0]),
+          ["intercept"])
+
+
 def test_clusters():
     build = msf.BUILDS["large"]
     model = msf.Model(build, make_config(build, [0] * 8, CUTS, masked=[(3, 71)]))
@@ -722,8 +748,8 @@ def test_registers():
 
 
 def main():
-    for test in (test_crc, test_alignment, test_small_frame, test_clusters, test_lateness,
-                 test_pairs, test_pair_checker, test_candidates, test_vote_random, test_fit,
+    for test in (test_crc, test_alignment, test_small_frame, test_reduced_frame, test_clusters,
+                 test_lateness, test_pairs, test_pair_checker, test_candidates, test_vote_random, test_fit,
                  test_checker, test_held_checker,
                  test_vote_upsets, test_epoch, test_fcmd_decode, test_commands, test_resync,
                  test_registers):
