@@ -2,14 +2,14 @@
 """Top-level test configuration generator."""
 
 import argparse
+import os
 import random
 import sys
 from fractions import Fraction
 
-BUILDS = {
-    "large": {"layers": 8, "strips": 512, "slopes": 64, "bins": 128, "offset_w": 13},
-    "small": {"layers": 4, "strips": 256, "slopes": 32, "bins": 64, "offset_w": 12},
-}
+# Take the build sizes from the reference model's table
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+from msf_model import BUILDS  # noqa: E402
 
 TESTS = (
     "random",
@@ -94,6 +94,9 @@ PAIR_MASKED = (41, 52)
 
 SLOPE_LIMIT = 8  # 1/8 strips per z unit at 45 degrees
 PITCH_Z = 32
+# A chamber this narrow takes a layer pitch of an eighth of its strips, so that
+# a track at 45 degrees crosses every layer inside it
+NARROW_STRIPS = 8 * PITCH_Z
 
 
 def round_half_away(value):
@@ -103,9 +106,10 @@ def round_half_away(value):
     return -int(-value + Fraction(1, 2))
 
 
-def z_positions(layers):
-    first = -PITCH_Z * (layers - 1) // 2
-    return [first + PITCH_Z * layer for layer in range(layers)]
+def z_positions(layers, strips):
+    pitch = PITCH_Z if strips >= NARROW_STRIPS else strips // 8
+    first = -pitch * (layers - 1) // 2
+    return [first + pitch * layer for layer in range(layers)]
 
 
 def slope_centre(slope_bin, slopes):
@@ -130,7 +134,7 @@ def coefficients(mask, z_pos):
 
 
 def cuts(build, test):
-    large = build == "large"
+    large = BUILDS[build].layers == 8
     values = {
         THRESHOLD: 3 if large else 2,
         CLUSTER_WIDTH: 3,
@@ -146,19 +150,19 @@ def cuts(build, test):
 
 
 def generate(build, test, seed):
-    params = BUILDS[build]
-    layers = params["layers"]
-    slopes = params["slopes"]
+    sizes = BUILDS[build]
+    layers = sizes.layers
+    slopes = sizes.slopes
     rng = random.Random(seed * 7919 + TESTS.index(test))
     bank = {}
 
     # Write geometry
-    z_pos = z_positions(layers)
+    z_pos = z_positions(layers, sizes.strips)
     for layer, z in enumerate(z_pos):
         bank[Z_BASE + layer] = z & 0xFF
 
     # Write offsets at slope bin centres
-    offset_mask = (1 << params["offset_w"]) - 1
+    offset_mask = (1 << sizes.offset_width) - 1
     for layer, z in enumerate(z_pos):
         for slope_bin in range(slopes):
             value = round_half_away(slope_centre(slope_bin, slopes) * z) & offset_mask
@@ -181,7 +185,7 @@ def generate(build, test, seed):
     if test == "random":
         for layer in range(layers):
             for _ in range(2):
-                strip = rng.randrange(params["strips"])
+                strip = rng.randrange(sizes.strips)
                 address = MASK_BASE + MASK_STRIDE * layer + strip // 8
                 bank[address] = bank.get(address, 0) | 1 << (strip % 8)
 
