@@ -35,6 +35,13 @@ Derived widths used below: strip numbers are ``STRIP_W`` = 9 (small 8) bits,
 centroids ``CENT_W`` = 12 (11) bits, slope bins 6 (5) bits, intercept bins
 7 (6) bits, offsets ``OFFSET_W`` = 13 (12) bits signed.
 
+A third parameter set, the reduced build of ``syn/msf_reduced.f``, is laid out
+and simulated at gate level but does not ship. It has 4 layers of 64 strips,
+2 ports, 4 slopes by 16 intercept bins, 2 segments per frame, a 16-bit link
+and 8 hit-buffer slots per layer, so strip numbers are 6 bits, centroids 9,
+slope bins 2, intercept bins 4 and offsets 10. Everything below that is given
+for the small build holds for it as well, except where a width is stated.
+
 Ports
 -----
 
@@ -342,6 +349,16 @@ One frame of nine link words leaves per crossing. Word w of the frame of
 crossing n is on ``m_link_data`` in cycle 126 + w, that is phase w of crossing
 n + 14. The link has no backpressure.
 
+``LINK_W`` selects the frame. A 32-bit link sends the large frame and a 16-bit
+link the small frame, with the field widths of the tables below whatever the
+other parameters. A segment field that is narrower in the build than in the
+frame (in the reduced build the slope bin, the intercept bin and the 11-bit
+intercept) is placed in the low bits of its frame field. Unsigned fields are
+zero-extended and the intercept is sign-extended, so that every field reads as
+the same value. A parameter set whose ``LINK_W`` is neither 16 nor 32, whose
+segment fields or status are wider than the frame's, or whose segments
+outnumber the frame's slots is refused at elaboration.
+
 Large frame (32-bit words)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -487,7 +504,7 @@ Global registers
 Register               Address  Bytes  Reset   Content
 =====================  =======  =====  ======  ===============================================
 ``ID``                 0x8000   2      0x5346  read only
-``BUILD``              0x8002   1      0/1     read only, 0 large, 1 small
+``BUILD``              0x8002   1      0/1     read only, 0 large, 1 small or reduced
 ``ORBIT_LENGTH``       0x8004   2      3564    12 bits; a write below 16 is refused and
                                                sets ``STATUS.ORBIT_REFUSED``
 ``BCR_VALUE``          0x8006   2      0       12 bits, BCID loaded by crossing reset
