@@ -26,6 +26,12 @@ A test passes only when all three steps pass. Every simulation starts from a
 random initial state (``--x-initial unique`` and a seeded
 ``+verilator+rand+reset+2``) with assertions on.
 
+The generator and the checker take the sizes of each build from one table in
+the reference model. The generator places the layers 32 z units apart,
+centred on z = 0. A chamber of fewer than 256 strips gets a pitch of one eighth
+of its strips instead (8 in the reduced build), so that a track at 45 degrees
+still crosses every layer inside the chamber.
+
 Configuration file
 ------------------
 
@@ -211,7 +217,7 @@ Test plan
 ==============================================  =====================================================
 Case                                            Test
 ==============================================  =====================================================
-Tracks, noise and jitter on fixed seeds         ``random``, both builds
+Tracks, noise and jitter on fixed seeds         ``random``, every build
 Back-to-back hits on one cell                   ``same_cell``
 A hit at lateness 6 and one at lateness 7       ``lateness``
 A pair whenever two strips of one cluster are   every top-level test, both builds
@@ -325,7 +331,7 @@ Shadow rewrites over I2C at full traffic, a     ``epoch_rewrite``, both builds
 write held through the drain and committed
 after the copy
 Three flops per voted bit after synthesis       ``make synth``
-2,000 upsets in voted and protected state       ``upsets``, both builds
+2,000 upsets in voted and protected state       ``upsets``, every build
 Accumulator upsets confined to one crossing     ``accumulator_upsets``, both builds
 Upsets in parity-checked queue and pipeline     ``dr5_upsets``, both builds
 fields (DR-5)
@@ -654,11 +660,12 @@ Coverage
 --------
 
 Coverage is measured on the runs of ``make test`` themselves. ``make test
-COVERAGE=1`` builds every unit testbench and both top-level testbenches with
+COVERAGE=1`` builds every unit testbench and every top-level testbench with
 Verilator line, branch and user coverage (``--coverage-line
 --coverage-user``, no toggle coverage) under ``build/coverage``, and runs
-them as ``make test`` does: both unit seeds in both builds and every
-top-level run of ``TOP_CI_TESTS`` in both builds. Each run writes its own data
+them as ``make test`` does: both unit seeds in both shipped builds and every
+top-level run of ``TOP_CI_TESTS``, which holds the ``random`` and ``upsets``
+runs of the reduced build as well. Each run writes its own data
 file and still has to pass. ``make coverage`` then only scores the data
 files, so you run the two in that order. ``.ci/run`` does so in place of a
 plain ``make test``, so every test of a landing runs once, from the coverage
@@ -668,11 +675,14 @@ not measured.
 
 ``scripts/coverage.py`` reads every data file, adds up each point over its
 instances and runs, and scores the files under ``rtl/`` for the large build
-(its unit runs and top-level runs), the small build and both together. The
-testbench, the checkers and the reference model are not counted. The target
-fails when a data file is missing or older than its testbench, when lines or
-branches are below 90% in either build or in total, or when a cover point
-of the table below is not hit in a build that must reach it. It writes
+(its unit runs and top-level runs), the small build, the reduced build and all
+of them together. The testbench, the checkers and the reference model are not
+counted. The target fails when a data file is missing or older than its
+testbench, when lines or branches are below 90% in either shipped build or in
+total, or when a cover point of the table below is not hit in a build that
+must reach it. The reduced build has no unit runs and only two top-level
+runs, so its own score is reported without a limit and its cover points are
+listed in parentheses. Its runs still count in the total. It writes
 ``build/coverage/report.txt``, every missed point of each build to
 ``build/coverage/missed.txt`` and the annotated sources, with a ``%`` before
 each missed line, to ``build/coverage/annotated``.

@@ -100,7 +100,7 @@ def read_known_missed(path):
 
 
 def build_of(path):
-    match = re.search(r"/unit/[^/]+/(large|small)/|/top_(large|small)/", path)
+    match = re.search(r"/unit/[^/]+/(large|small)/|/top_(large|small|reduced)/", path)
     if not match:
         fail(f"{path}: build not found in the path")
     return match.group(1) or match.group(2)
@@ -220,10 +220,10 @@ def main():
         fail(f"{len(problems)} of {len(args.data)} runs without fresh data")
 
     # Sum every point over instances and runs, per build and in total
-    builds = collections.OrderedDict((("large", {}), ("small", {}), ("both builds", {})))
+    builds = collections.OrderedDict((("large", {}), ("small", {}), ("reduced", {}), ("all builds", {})))
     for path in args.data:
         add_points(builds[build_of(path)], path)
-        add_points(builds["both builds"], path)
+        add_points(builds["all builds"], path)
     exclusions = read_exclusions(args.exclusions)
     plan = read_plan(args.plan)
     known = read_known_missed(args.known_missed)
@@ -249,14 +249,14 @@ def main():
         stdout=subprocess.DEVNULL,
     )
 
-    # Tabulate lines and branches of every RTL file in both builds
+    # Tabulate lines and branches of every RTL file over every build
     report = [
         "Coverage of the RTL under rtl/ over the runs of make test COVERAGE=1. Testbench,",
         "checkers and models are not counted.",
         "",
         f"{'File':32} {'Lines':>13} {'':7} {'Branches':>13} {'':7} {'Excluded':>8}",
     ]
-    files = results["both builds"][0]
+    files = results["all builds"][0]
     for name, (lines_hit, lines, branches_hit, branches, excluded) in files.items():
         report.append(
             f"{name:32} {lines_hit:6}/{lines:<6} {percent(lines_hit, lines)} "
@@ -272,15 +272,18 @@ def main():
             f"{'Total, ' + build:32} {total[0]:6}/{total[1]:<6} {percent(total[0], total[1])} "
             f"{total[2]:6}/{total[3]:<6} {percent(total[2], total[3])} {total[4]:8}"
         )
+        # Hold the reduced build, run by two top-level tests, to no limit of its own
         if not total[1] or not total[3]:
             failures.append(f"no RTL lines or branches in the {build} data")
+        elif build == "reduced":
+            notes.append(f"reduced: lines {line_percent:.2f}%, branches {branch_percent:.2f}%, no limit")
         elif line_percent < args.limit or branch_percent < args.limit:
             failures.append(
                 f"{build}: lines {line_percent:.2f}%, branches {branch_percent:.2f}%, below {args.limit:.0f}%"
             )
 
     # Cover points of the test plan in each build, then the other cover statements
-    report += ["", f"{'Cover point':36} {'Large':>10} {'Small':>10}"]
+    report += ["", f"{'Cover point':36} {'Large':>10} {'Small':>10} {'Reduced':>10}"]
     for name, needed in plan.items():
         hits = [results[build][2].get(name) for build in ("large", "small")]
         cells = []
@@ -297,16 +300,17 @@ def main():
                 continue
             if not count:
                 failures.append(f"cover point {name} not hit in the {build} build")
-        report.append(f"{name:36} {cells[0]:>10} {cells[1]:>10}")
-    others = sorted(set(results["both builds"][2]) - set(plan))
+        reduced = f"({results['reduced'][2].get(name, 0)})"
+        report.append(f"{name:36} {cells[0]:>10} {cells[1]:>10} {reduced:>10}")
+    others = sorted(set(results["all builds"][2]) - set(plan))
     for name in others:
-        hits = [results[build][2].get(name, 0) for build in ("large", "small")]
-        report.append(f"{name + ' (not in the plan)':36} {hits[0]:>10} {hits[1]:>10}")
+        hits = [results[build][2].get(name, 0) for build in ("large", "small", "reduced")]
+        report.append(f"{name + ' (not in the plan)':36} {hits[0]:>10} {hits[1]:>10} {hits[2]:>10}")
 
     with open(os.path.join(args.dir, "report.txt"), "w") as out:
         out.write("\n".join(report) + "\n")
     with open(os.path.join(args.dir, "missed.txt"), "w") as out:
-        for build in ("large", "small"):
+        for build in ("large", "small", "reduced"):
             out.write("".join(f"{build} {point}\n" for point in results[build][1]))
     print("\n".join(report))
     print(f"coverage: missed points in {os.path.join(args.dir, 'missed.txt')}")

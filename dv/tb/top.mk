@@ -1,10 +1,11 @@
 # Medway-SF top-level tests
 
-TOP_BUILDS := large small
-TOP_SOURCES := $(wildcard rtl/*.v) $(wildcard rtl/*.vh) $(wildcard rtl/*.f) \
+TOP_BUILDS := large small reduced
+TOP_SOURCES := $(wildcard rtl/*.v) $(wildcard rtl/*.vh) $(wildcard rtl/*.f) $(REDUCED_F) \
                $(wildcard dv/tb/*.sv) $(wildcard dv/checkers/*.sv) dv/tb/tb_files.f
 TOP_PARAMS_large :=
 TOP_PARAMS_small := $(SMALL_PARAMS)
+TOP_PARAMS_reduced := $(REDUCED_PARAMS)
 
 # Plusargs that a test adds to its run, by test name
 TOP_PLUSARGS_watchdog_close := +merge_deadline_off
@@ -48,7 +49,8 @@ TOP_TESTS := \
   large:epoch_double:1 small:epoch_double:1 \
   large:epoch_partial:1 small:epoch_partial:1 \
   large:epoch_rewrite:1 small:epoch_rewrite:1 \
-  large:pairs:1 small:pairs:1
+  large:pairs:1 small:pairs:1 \
+  reduced:random:1 reduced:upsets:1
 
 # Full-size runs, as build:test:seed:crossings
 TOP_LOSS_TESTS := large:loss:1:100000 small:loss:1:100000 large:loss:2:100000 small:loss:2:100000
@@ -61,7 +63,7 @@ define TOP_BUILD_RULE
 $(TB_BUILD)/top_$(1)/Vtb_top: $(TOP_SOURCES)
 	@mkdir -p $$(dir $$@)
 	@echo "top: build $(1)"
-	@$(VERILATOR) $(VERILATOR_TB) $(TOP_PARAMS_$(1)) -f rtl/msf_$(1).f -f dv/tb/tb_files.f \
+	@$(VERILATOR) $(VERILATOR_TB) $(TOP_PARAMS_$(1)) -f $(BUILD_F_$(1)) -f dv/tb/tb_files.f \
 	  --top-module tb_top -Mdir $$(dir $$@) -o Vtb_top >$$(dir $$@)build.log 2>&1 || \
 	  { tail -40 $$(dir $$@)build.log; echo "FAIL: top build $(1)"; exit 1; }
 endef
@@ -101,7 +103,8 @@ $(foreach run,$(TOP_LOSS_TESTS) $(TOP_EFFICIENCY_TESTS),$(eval $(call TOP_RUN_RU
 # the README's known issues. make test-known runs them and reports each one
 # without failing.
 TOP_KNOWN_FAILING := large:watchdog_close_slot:1 small:watchdog_close_slot:1 \
-                     large:pairs:1 small:pairs:1 large:same_cell:1 large:epoch_rewrite:1
+                     large:pairs:1 small:pairs:1 large:same_cell:1 large:epoch_rewrite:1 \
+                     reduced:upsets:1
 TOP_CI_TESTS := $(filter-out $(TOP_KNOWN_FAILING),$(TOP_TESTS))
 
 test-top: $(foreach run,$(TOP_CI_TESTS),top-$(call top_name,$(run)))
