@@ -1401,7 +1401,11 @@ hamming, data}``. The Hamming part numbers the code positions from 1, places
 check bit i at position 2^i and the data bits in ascending order at the other
 positions, so data bit 0 is at position 3. Check bit i is the XOR of the data
 bits whose position has bit i set, and the parity bit makes the whole codeword
-even. Backdoor deposits into the table arrays must write valid codewords.
+even. A syndrome with odd parity is a single error when it names a position of
+the codeword or has one bit set, because a check bit can sit past the last data
+position. That happens for the 10-bit offsets of the reduced build, whose
+fifth check bit covers no data. Backdoor deposits into the table arrays must
+write valid codewords.
 
 Every datapath read decodes the codeword it reads. Mask words are decoded in
 ``msf_config_tables`` before the bits are selected, and coefficient sets before

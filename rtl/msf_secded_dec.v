@@ -48,8 +48,12 @@ module msf_secded_dec #(
 
   assign parity_err = ^code;
 
-  // A syndrome past the last position can only come from several errors
-  assign position_valid = {{(32 - HAMMING_W) {1'b0}}, syndrome} <= CODE_LAST;
+  // A syndrome past the last position can only come from several errors.
+  // A syndrome of one bit names a check bit, which can sit past the last
+  // data position when the data is short (10-bit offsets with 5 check bits).
+  wire syndrome_in_code = {{(32 - HAMMING_W) {1'b0}}, syndrome} <= CODE_LAST;
+  wire syndrome_one_bit = (syndrome & (syndrome - 1'b1)) == {HAMMING_W{1'b0}};
+  assign position_valid = syndrome_in_code || syndrome_one_bit;
 
   assign data = stored_data ^ flip;
   assign single_err = parity_err && position_valid;
