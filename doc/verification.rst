@@ -664,10 +664,10 @@ COVERAGE=1`` builds every unit testbench and every top-level testbench with
 Verilator line, branch and user coverage (``--coverage-line
 --coverage-user``, no toggle coverage) under ``build/coverage``, and runs
 them as ``make test`` does: both unit seeds in both shipped builds and every
-top-level run of ``TOP_CI_TESTS``, which holds the ``random`` and ``upsets``
-runs of the reduced build as well. Each run writes its own data
-file and still has to pass. ``make coverage`` then only scores the data
-files, so you run the two in that order. ``.ci/run`` does so in place of a
+top-level run of ``TOP_CI_TESTS``, which includes the ``random`` and
+``upsets`` runs of the reduced build unless they are listed as failing. Each
+run writes its own data file and still has to pass. ``make coverage`` then
+only scores the data files, so you run the two in that order. ``.ci/run`` does so in place of a
 plain ``make test``, so every test of a landing runs once, from the coverage
 build. ``make test`` without ``COVERAGE=1`` still builds and runs the plain
 testbenches under ``build``. The loss, efficiency and planted-fault runs are
