@@ -128,6 +128,7 @@ test-model:
 -include dv/tb/top.mk
 include syn/synth.mk
 include syn/pnr.mk
+include syn/gl.mk
 include dv/formal/formal.mk
 
 test: test-model test-unit test-top
