@@ -1,13 +1,13 @@
 // Port-only top-level testbench
 
 module tb_gl #(
-    parameter integer NUM_LAYERS = 4,
-    parameter integer NUM_STRIPS = 64,
-    parameter integer NUM_PORTS = 2,
-    parameter integer NUM_SLOPES = 4,
-    parameter integer NUM_BINS = 16,
-    parameter integer NUM_SEGMENTS = 2,
-    parameter integer LINK_W = 16,
+    parameter integer NUM_LAYERS = 8,
+    parameter integer NUM_STRIPS = 512,
+    parameter integer NUM_PORTS = 4,
+    parameter integer NUM_SLOPES = 64,
+    parameter integer NUM_BINS = 128,
+    parameter integer NUM_SEGMENTS = 4,
+    parameter integer LINK_W = 32,
     parameter integer HB_SLOTS = 8
 );
 
