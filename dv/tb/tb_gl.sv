@@ -46,6 +46,10 @@ module tb_gl #(
   localparam integer MaskedLayer = 1;
   localparam integer MaskedStrip = 20;
   localparam integer ZPitch = 32;
+  localparam integer ZShift = 8;
+  localparam integer AddrCoef = 'h1000;
+  localparam integer CoefScale = 28;
+  localparam integer CoefBytes = 5;
 
   // Clock and reset
   reg clk = 1'b0;
@@ -302,9 +306,10 @@ module tb_gl #(
     end
   endtask
 
-  // Shadow z position of a layer, centred on zero
+  // Shadow z position of a layer
+  // The layers sit off centre so that no coefficient of the full mask is zero.
   function automatic int z_value(int layer);
-    return ZPitch * layer - ZPitch * (NUM_LAYERS - 1) / 2;
+    return ZPitch * layer - ZPitch * (NUM_LAYERS - 1) / 2 + ZShift;
   endfunction
 
   // Write bytes through the pins and fail on a missing acknowledge
@@ -342,6 +347,37 @@ module tb_gl #(
     data.push_back(8'(NUM_LAYERS));
     data.push_back(8'd40);
     pin_write(AddrThreshold, data);
+    write_full_mask_coefficients();
+  endtask
+
+  // Ratio rounded to the nearest integer, halves away from zero
+  function automatic longint round_ratio(longint numerator, longint denominator);
+    if (numerator >= 0) return (2 * numerator + denominator) / (2 * denominator);
+    return -((-2 * numerator + denominator) / (2 * denominator));
+  endfunction
+
+  // Write the coefficients of the mask with every layer, from the shadow z positions
+  task automatic write_full_mask_coefficients();
+    byte_list_t data;
+    longint count = NUM_LAYERS;
+    longint sum_z = 0;
+    longint sum_zz = 0;
+    longint det;
+    longint coef[3];
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      sum_z += z_value(layer);
+      sum_zz += z_value(layer) * z_value(layer);
+    end
+    det = count * sum_zz - sum_z * sum_z;
+    coef[0] = round_ratio(count <<< CoefScale, det);
+    coef[1] = round_ratio(-sum_z <<< CoefScale, det);
+    coef[2] = round_ratio(sum_zz <<< CoefScale, det);
+    foreach (coef[index]) begin
+      for (int position = 0; position < CoefBytes; position++) begin
+        data.push_back(8'(coef[index] >>> (8 * position)));
+      end
+    end
+    pin_write(AddrCoef + 16 * ((1 << NUM_LAYERS) - 1), data);
   endtask
 
   // Read the counters and log them for the model
@@ -380,7 +416,7 @@ module tb_gl #(
     byte_list_t data;
     if (!$value$plusargs("log=%s", log_path)) $fatal(1, "+log=FILE missing");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("crossings=%d", crossings)) crossings = 150;
+    if (!$value$plusargs("crossings=%d", crossings)) crossings = 1000;
     void'($urandom(seed));
     $display("tb: port-only test, seed %0d, %0d crossings after the apply, %0d layers", seed,
              crossings, NUM_LAYERS);
@@ -388,6 +424,7 @@ module tb_gl #(
     for (int layer = 0; layer < NUM_LAYERS; layer++) z_pos[layer] = 0;
     log_fd = $fopen(log_path, "w");
     if (log_fd == 0) $fatal(1, "cannot open log %s", log_path);
+    $fdisplay(log_fd, "C fit");
 
     // Hold reset from the random start
     repeat (8) @(negedge clk);
