@@ -60,7 +60,7 @@ $(GL_TEST_DIR)/gates/gates.v: $(GL_TEST_NETLIST) syn/gl/gates.tcl
 	@$(YOSYS) -q -l $(dir $@)gates.log -c syn/gl/gates.tcl -- $(GL_TEST_NETLIST) $@ $(GL_TEST_LIBERTY) \
 	  >/dev/null 2>&1 || { grep -E 'ERROR|Assert|Warning' $(dir $@)gates.log | tail -10; \
 	  echo "gl-test: FAIL netlist conversion"; exit 1; }
-	@grep -E 'Number of cells' $(dir $@)gates.log | tail -1
+	@grep -E '^ +[0-9]+ +(cells|\$$_DFF_P_)$$' $(dir $@)gates.log | sed 's/^ */gl-test: flat netlist, /'
 
 $(GL_TEST_NETLIST):
 	@echo "gl-test: FAIL netlist $@ not found, run make pnr-synth first"; exit 1

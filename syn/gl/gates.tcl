@@ -15,8 +15,10 @@ yosys hierarchy -check -top msf_top
 yosys select -assert-none t:ICG*
 
 # Flatten into generic gates and flops
-yosys flatten
-yosys opt_clean
+# The units keep their hierarchy from synthesis, which flatten would honour.
+yosys setattr -mod -unset keep_hierarchy
+yosys flatten -noscopeinfo
+yosys opt_clean -purge
 yosys select -assert-none c:* t:\$* %d
 yosys check -assert
 yosys stat
