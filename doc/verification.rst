@@ -531,6 +531,65 @@ banked register write enable targets a bank that a live crossing uses, the
 live bank is bit 0 of the epoch number, and a frame is sent only for a live
 crossing, with the epoch and flag of its start.
 
+Gate-level test
+---------------
+
+``make gl-test`` runs one top-level test on the synthesized netlist of the
+reduced build (``syn/msf_reduced.f``) that ``make pnr-synth`` writes. Its
+testbench, ``dv/tb/tb_gl.sv``, reaches the block through its ports only. It
+deposits, forces and binds nothing, so the same testbench runs on the RTL of
+the reduced build with ``make gl-test-rtl``. It uses the front-end, I2C
+controller, fast-command source and receiver models of the other top-level
+tests, writes the run log described above and leaves the tables at their
+reset contents, so its configuration file is empty. ``msf_check.py --build
+reduced`` compares the log with the model.
+
+Yosys reads the netlist with every ASAP7 cell taken as logic from the function
+in its RVT Liberty file, flattens it and writes it for Verilator
+(``syn/gl/gates.tcl``). The clock-gate cells have no function in the Liberty
+files, so the script fails if the netlist uses one. Verilator has two states,
+so the test compares function only, from a random initial state. Unknown
+values are the job of ``make gl-reset``, which runs the netlist in Icarus with
+the cell models of the PDK.
+
+The test runs these steps:
+
+#. Reset from a random state. Alignment frames leave until crossing 78.
+#. Tracks and noise are sent in every crossing from crossing 65, one cluster
+   in a hundred 7 or 8 crossings late. A crossing has no track (60%), one
+   (30%) or two, each cluster is one or two strips wide, and every layer has a
+   noise cluster in 5% of the crossings.
+#. A calibration command is sent in crossing 68, and an orbit mark with one
+   flipped codeword bit in crossing 70.
+#. Under this traffic the shadow bank is written over I2C at 1 MHz: a mask byte
+   (strips 20 and 21 of layer 1), the ``Z_POS`` registers, the six cuts
+   (``THRESHOLD`` 2, ``CLUSTER_WIDTH`` 3, ``ROAD_WIDTH`` 64, ``MIN_LAYERS`` 2,
+   ``QUAL_LAYERS`` 4 and ``QUAL_CHI2`` 40) and the coefficients of the mask
+   with every layer, computed from the new z positions.
+#. An apply is sent, and traffic goes on for 1,000 crossings in the new epoch,
+   with a cluster over the masked strips in every 16th crossing.
+#. Once the last frame has left, the live cuts, ``STATUS``, ``EPOCH``, the
+   counters from 0x8100 to 0x8127 and ``PAIRS_AT_LAST_STRIP`` are read over
+   I2C.
+
+Before the apply every strip is its own cluster, every voted cell is a
+candidate and every layer has z = 0, so segments have no fit to judge. After
+it the fit of every four-layer segment is judged against NumPy. Every frame
+is compared bit for bit, and so are the counters, the register reads and the
+calibration pulse. The testbench fails on a receiver error, a missing
+acknowledge or a parity, vote or ECC counter above zero. Each I2C byte takes
+360 crossings, so the bus sets the length of the run.
+
+=============================  =========  ===============  =========  ====================================
+Run                            Crossings  Frames compared  Wall time  Result
+=============================  =========  ===============  =========  ====================================
+``make gl-test-rtl``, seed 1   39,467     39,375           6 s        fails, ``PAIRS_AT_LAST_STRIP`` read
+                                                                      gives ``LATE_HITS``, all frames match
+``make gl-test``, seed 1       GLCROSS    GLFRAMES         GLTIME     GLRESULT
+=============================  =========  ===============  =========  ====================================
+
+The wall time is that of the simulation alone.
+
 Planted faults
 --------------
 

@@ -11,10 +11,12 @@ GL_TEST_LIBERTY = $(filter-out %FAKE.lib,$(wildcard $(FLOW_HOME)/platforms/asap7
 GL_TEST_SOURCES = dv/tb/tb_gl.sv dv/tb/gl_files.f dv/tb/msf_tb_pkg.sv dv/tb/msf_frontend.sv \
                   dv/tb/msf_receiver.sv dv/tb/msf_fcmd_source.sv dv/tb/msf_i2c_controller.sv
 
-# The netlist is flat and large, so its C++ is built at -O1 throughout
+# The C++ of the flat netlist is about 100 MB. It is compiled file by file,
+# because Verilator would otherwise join it into one file per build job, which
+# takes the compiler hours at -O1.
 GL_TEST_VERILATOR = $(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
-                    --x-initial unique -O2 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O1" \
-                    --build-jobs $(JOBS) --top-module tb_gl -o Vtb_gl
+                    --x-initial unique -O2 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0" \
+                    --build-jobs $(JOBS) --output-groups 0 --top-module tb_gl -o Vtb_gl
 
 .PHONY: gl-test gl-test-rtl
 
