@@ -580,15 +580,21 @@ calibration pulse. The testbench fails on a receiver error, a missing
 acknowledge or a parity, vote or ECC counter above zero. Each I2C byte takes
 360 crossings, so the bus sets the length of the run.
 
-=============================  =========  ===============  =========  ====================================
-Run                            Crossings  Frames compared  Wall time  Result
-=============================  =========  ===============  =========  ====================================
-``make gl-test-rtl``, seed 1   39,467     39,375           6 s        fails, ``PAIRS_AT_LAST_STRIP`` read
-                                                                      gives ``LATE_HITS``, all frames match
-``make gl-test``, seed 1       GLCROSS    GLFRAMES         GLTIME     GLRESULT
-=============================  =========  ===============  =========  ====================================
+=============================  =========  =======  ========  =========  ==================================
+Run                            Crossings  Traffic  Frames    Wall time  Result
+                                                   compared
+=============================  =========  =======  ========  =========  ==================================
+``make gl-test-rtl``, seed 1   39,453     15,045   39,375    10 s       fails, the ``PAIRS_AT_LAST_STRIP``
+                                                                        read returns ``LATE_HITS``
+``make gl-test``, seed 1       39,453     15,045   39,375    122 s      fails on the same read, run log
+                                                                        identical to the RTL's
+=============================  =========  =======  ========  =========  ==================================
 
-The wall time is that of the simulation alone.
+Crossings counts every frame slot from reset, and traffic the crossings with
+hits. The wall time is that of the simulation alone. Converting the netlist
+(about 218,000 cells, 495,000 gates and 32,272 flops when flat) takes about
+4 minutes and 4 GB, and building the testbench on it takes about 40 minutes
+with two jobs.
 
 Planted faults
 --------------
