@@ -42,6 +42,8 @@
 // Port queue
 `define MSF_FIFO_DEPTH 32
 `define MSF_FIFO_PTR_W 5
+`define MSF_TRACK_SLOTS 16
+`define MSF_TRACK_W 4
 
 // Configuration fields
 `define MSF_CFG4_W 4

@@ -39,6 +39,7 @@ module msf_intake_port #(
     output                                         head_valid,
     output [                          ENTRY_W-1:0] head_entry,
     input                                          head_pop,
+    output [                  `MSF_TRACK_SLOTS-1:0] marker_drained,
     output                                         late_valid,
     output                                         late_pair,
     output [                       `MSF_SEQ_W-1:0] late_seq,
@@ -63,7 +64,7 @@ module msf_intake_port #(
   localparam CLOSE_XINGS = `MSF_CYC_CLOSE / `MSF_XING_CYCLES;
   localparam [SEQ_W-1:0] CLOSE_DISTANCE = CLOSE_XINGS;
   localparam FIFO_DEPTH = `MSF_FIFO_DEPTH;
-  localparam NUM_VOTED = 3 + 3 + PORT_LAYERS + 1 + 3 + 1;
+  localparam NUM_VOTED = 3 + 3 + PORT_LAYERS + 1 + 3 + 1 + 2;
   localparam VOTES_W = `MSF_VOTES_INTAKE_W;
   localparam PTR_W = `MSF_FIFO_PTR_W;
   localparam ESTIMATE_W = PTR_W + 2;
@@ -74,13 +75,19 @@ module msf_intake_port #(
   localparam integer LAST_STRIP_INDEX = NUM_STRIPS - 1;
   localparam [STRIP_W-1:0] LAST_STRIP = LAST_STRIP_INDEX[STRIP_W-1:0];
   localparam [CFG4_W-1:0] ONE_STRIP = 1;
+  localparam TRACK_SLOTS = `MSF_TRACK_SLOTS;
+  localparam TRACK_W = `MSF_TRACK_W;
+  localparam integer TRACK_REUSE_XINGS = TRACK_SLOTS / 2;
+  localparam [TRACK_W-1:0] TRACK_REUSE = TRACK_REUSE_XINGS[TRACK_W-1:0];
+  localparam TRACK_STATE_W = TRACK_SLOTS * (2 + PTR_W);
+  localparam ENTRY_SEQ_LSB = CENT_W + 2;
+  localparam ENTRY_MARKER_BIT = CENT_W + 10;
 
-  // Keep room for one more transfer, which can add two entries, and two
-  // markers. A port can wait up to 14 cycles with a marker at its head and
-  // another pending in the merge, and a second marker can arrive in that time.
-  localparam TRANSFER_ENTRIES = 2;
-  localparam MARKER_RESERVE = 2;
-  localparam [ESTIMATE_W-1:0] READY_LIMIT = FIFO_DEPTH - TRANSFER_ENTRIES - MARKER_RESERVE;
+  // Hold the entries owed to 20, well below the 28 that the queue could take
+  // with one more transfer and two markers. The lower limit keeps the last
+  // cluster of a crossing written behind a burst close enough to the head to
+  // leave the queue before the vote deadline.
+  localparam [ESTIMATE_W-1:0] READY_LIMIT = 20;
 
   // Transfer stage
   wire                               ready_reg;
@@ -167,14 +174,34 @@ module msf_intake_port #(
   reg     [        SLOT_COUNT_W-1:0] slot_count;
   integer                            candidate;
   wire    [                 PTR_W:0] queue_level;
+  wire    [               PTR_W-1:0] queue_write_pointer;
+  wire    [               PTR_W-1:0] queue_read_pointer;
 
   // Queue write stage
   wire    [        SLOT_COUNT_W-1:0] write_count_next;
   wire    [        SLOT_COUNT_W-1:0] write_count_reg;
   reg     [QUEUE_WRITES*ENTRY_W-1:0] write_entry_reg;
+  wire                               write_marker_reg;
+  wire    [             TRACK_W-1:0] write_marker_slot_reg;
+
+  // Drain tracking, one slot per crossing
+  wire    [         TRACK_SLOTS-1:0] track_marked_reg;
+  wire    [         TRACK_SLOTS-1:0] track_held_reg;
+  wire    [   TRACK_SLOTS*PTR_W-1:0] track_last_reg;
+  reg     [         TRACK_SLOTS-1:0] track_marked_next;
+  reg     [         TRACK_SLOTS-1:0] track_held_next;
+  reg     [   TRACK_SLOTS*PTR_W-1:0] track_last_next;
+  reg     [             TRACK_W-1:0] track_slot;
+  reg     [             TRACK_W-1:0] reuse_slot;
+  reg     [             ENTRY_W-1:0] track_entry;
+  integer                            track_write;
+  reg     [         TRACK_SLOTS-1:0] track_queued;
+  reg     [               PTR_W-1:0] check_distance;
+  integer                            track_check;
 
   // Ready lookahead
   wire                               live_next;
+  wire                               narrow_width;
   wire    [          ESTIMATE_W-1:0] fill_estimate;
 
   // Close path
@@ -190,6 +217,8 @@ module msf_intake_port #(
   wire    [                     2:0] hit_mismatch;
   wire    [         PORT_LAYERS-1:0] open_mismatch;
   wire                               write_mismatch;
+  wire                               marker_mismatch;
+  wire                               track_mismatch;
   wire    [                     2:0] queue_mismatch;
   wire                               ready_mismatch;
   wire    [             VOTES_W-1:0] mismatch_sum;
@@ -594,6 +623,17 @@ module msf_intake_port #(
     write_entry_reg <= slot_entry;
   end
 
+  msf_tmr_reg #(
+      .WIDTH(1 + TRACK_W)
+  ) u_write_marker (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (1'b1),
+      .d       ({marker_write && !resync_load, build_close_seq_reg[TRACK_W-1:0]}),
+      .q       ({write_marker_reg, write_marker_slot_reg}),
+      .mismatch(marker_mismatch)
+  );
+
   msf_port_queue #(
       .WIDTH  (ENTRY_W),
       .DEPTH  (FIFO_DEPTH),
@@ -610,19 +650,86 @@ module msf_intake_port #(
       .rd_data (head_entry),
       .rd_pop  (head_pop),
       .level   (queue_level),
+      .write_pointer(queue_write_pointer),
+      .read_pointer(queue_read_pointer),
       .mismatch(queue_mismatch)
   );
 
-  // Raise ready when every entry that the pipeline can still write and two
-  // markers fit. A transfer counts one entry per strip and an open cluster
-  // one, because a pair emits at most the open cluster and one more.
+  // Keep, for each crossing, the queue slot of its last cluster and whether
+  // that cluster is still queued. A slot is freed when the marker of the
+  // crossing eight later is written, which is after its own crossing has
+  // closed and before the crossing that reuses it writes a cluster.
+  always @* begin
+    track_marked_next = track_marked_reg;
+    track_last_next   = track_last_reg;
+    track_entry       = {ENTRY_W{1'b0}};
+    track_slot        = write_marker_slot_reg;
+    reuse_slot        = track_slot + TRACK_REUSE;
+
+    // Release slots whose last cluster has left the queue
+    track_held_next = track_queued;
+
+    // Note the marker and free the slot of the crossing eight later
+    if (write_marker_reg) begin
+      track_marked_next[track_slot] = 1'b1;
+      track_marked_next[reuse_slot] = 1'b0;
+      track_held_next[reuse_slot]   = 1'b0;
+    end
+
+    // Record the clusters written in this cycle
+    for (track_write = 0; track_write < QUEUE_WRITES; track_write = track_write + 1) begin
+      track_entry = write_entry_reg[track_write*ENTRY_W+:ENTRY_W];
+      if ((track_write < write_count_reg) && !track_entry[ENTRY_MARKER_BIT]) begin
+        track_slot = track_entry[ENTRY_SEQ_LSB+:TRACK_W];
+        track_held_next[track_slot] = 1'b1;
+        track_last_next[track_slot*PTR_W+:PTR_W] = queue_write_pointer + track_write[PTR_W-1:0];
+      end
+    end
+
+    if (resync_load) begin
+      track_marked_next = {TRACK_SLOTS{1'b0}};
+      track_held_next   = {TRACK_SLOTS{1'b0}};
+    end
+  end
+
+  // Vote the tracking, because a wrong slot would close a crossing before
+  // its last cluster has left
+  msf_tmr_reg #(
+      .WIDTH(TRACK_STATE_W)
+  ) u_track (
+      .clk     (clk),
+      .rst     (rst),
+      .en      (1'b1),
+      .d       ({track_marked_next, track_held_next, track_last_next}),
+      .q       ({track_marked_reg, track_held_reg, track_last_reg}),
+      .mismatch(track_mismatch)
+  );
+
+  // Report a crossing drained as soon as its last cluster has left
+  always @* begin
+    for (track_check = 0; track_check < TRACK_SLOTS; track_check = track_check + 1) begin
+      check_distance = track_last_reg[track_check*PTR_W+:PTR_W] - queue_read_pointer;
+      track_queued[track_check] = track_held_reg[track_check] &&
+          ({1'b0, check_distance} < queue_level);
+    end
+  end
+
+  assign marker_drained = track_marked_reg & ~track_queued;
+
+  // Raise ready when every entry that the pipeline can still write fits the
+  // limit. A transfer counts one entry and an open cluster one. A pair counts
+  // a second entry while either bank has a maximum width of 1, the only width
+  // at which it emits the cluster of its first strip as well. Neither bank
+  // that a transfer in flight uses can be written, so the widths hold.
   assign live_next = !init_busy || ((phase == `MSF_LAST_PHASE) && (seq + 1'b1 == first_live));
+  assign narrow_width = (cluster_width[0+:CFG4_W] <= ONE_STRIP) ||
+      (cluster_width[CFG4_W+:CFG4_W] <= ONE_STRIP);
   assign fill_estimate = {{(ESTIMATE_W - PTR_W - 1) {1'b0}}, queue_level} +
       {{(ESTIMATE_W - SLOT_COUNT_W) {1'b0}}, write_count_reg} + open_valid[0] + open_valid[1] +
-      capture_valid_reg + (capture_valid_reg && capture_pair_reg) +
-      request_valid_reg + (request_valid_reg && request_pair_reg) +
-      build_valid_reg + (build_valid_reg && build_pair_reg) +
-      transfer + (transfer && s_hit_pair) + marker_write;
+      capture_valid_reg + (capture_valid_reg && capture_pair_reg && narrow_width) +
+      request_valid_reg + (request_valid_reg && request_pair_reg && narrow_width) +
+      build_valid_reg + (build_valid_reg && build_pair_reg && narrow_width) +
+      transfer + (transfer && s_hit_pair && narrow_width) + marker_write;
 
   // A resync empties every stage, so the port is ready from phase 0 of R
   always @* begin
@@ -646,7 +753,14 @@ module msf_intake_port #(
       .OUT_W(VOTES_W)
   ) u_mismatch_count (
       .bits({
-        ready_mismatch, queue_mismatch, write_mismatch, open_mismatch, hit_mismatch, close_mismatch
+        track_mismatch,
+        marker_mismatch,
+        ready_mismatch,
+        queue_mismatch,
+        write_mismatch,
+        open_mismatch,
+        hit_mismatch,
+        close_mismatch
       }),
       .count(mismatch_sum)
   );

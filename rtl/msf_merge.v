@@ -18,6 +18,7 @@ module msf_merge #(
     input  [        NUM_PORTS-1:0] head_valid,
     input  [NUM_PORTS*ENTRY_W-1:0] head_entry,
     output [        NUM_PORTS-1:0] head_pop,
+    input  [NUM_PORTS*`MSF_TRACK_SLOTS-1:0] marker_drained,
     input  [     `MSF_PHASE_W-1:0] phase,
     input  [       `MSF_SEQ_W-1:0] seq,
     input  [       `MSF_SEQ_W-1:0] first_live,
@@ -44,7 +45,9 @@ module msf_merge #(
   localparam BANK_SPAN = `MSF_ACC_BANKS;
   localparam [SEQ_W-1:0] INIT_CLOSED = `MSF_INIT_XINGS - 1;
   localparam INC_W = `MSF_CNT_INC_W;
-  localparam NUM_VOTED = 6;
+  localparam NUM_VOTED = 7;
+  localparam TRACK_SLOTS = `MSF_TRACK_SLOTS;
+  localparam TRACK_W = `MSF_TRACK_W;
 
   // Entry fields
   localparam LAYER_BIT = CENT_W;
@@ -102,6 +105,11 @@ module msf_merge #(
   reg     [      NUM_PORTS-1:0] pop;
   reg     [        ENTRY_W-1:0] grant_entry;
   wire    [      NUM_PORTS-1:0] pend_retire;
+  wire    [      NUM_PORTS-1:0] drained_reg;
+  reg     [      NUM_PORTS-1:0] drained_next;
+  wire    [      NUM_PORTS-1:0] reached;
+  wire    [      NUM_PORTS-1:0] closing_marker;
+  wire    [        TRACK_W-1:0] drained_slot;
   integer                       grant_step;
   integer                       drop_step;
   integer                       pop_scan;
@@ -191,7 +199,8 @@ module msf_merge #(
       assign stale_marker[head] = head_valid[head] && parity_ok && marker && closed;
       assign live_cluster[head] = head_valid[head] && parity_ok && !marker && !closed;
       assign live_marker[head] = head_valid[head] && parity_ok && marker && !closed;
-      assign take_marker[head] = live_marker[head] && !pend_valid_reg[head];
+      assign closing_marker[head] = live_marker[head] && normal_close && (entry_seq == normal_seq);
+      assign take_marker[head] = live_marker[head] && !pend_valid_reg[head] && !closing_marker[head];
 
       // Hold a cluster whose bank still belongs to an open crossing
       assign eligible[head] = live_cluster[head] && !vote_stall &&
@@ -203,7 +212,7 @@ module msf_merge #(
   // Serve ports that have not reached their next marker first. Their clusters
   // hold back the oldest close, while a port with a pending marker only
   // offers clusters of later crossings.
-  assign urgent = eligible & ~pend_valid_reg;
+  assign urgent = eligible & ~reached;
   assign candidates = (|urgent) ? urgent : eligible;
 
   // Grant one cluster round robin
@@ -247,7 +256,8 @@ module msf_merge #(
   // Pop heads
   always @* begin
     for (pop_scan = 0; pop_scan < NUM_PORTS; pop_scan = pop_scan + 1) begin
-      pop[pop_scan] = stale_marker[pop_scan] || take_marker[pop_scan] || parity_bad[pop_scan] ||
+      pop[pop_scan] = stale_marker[pop_scan] || take_marker[pop_scan] ||
+          closing_marker[pop_scan] || parity_bad[pop_scan] ||
           (grant_found && (grant_port == pop_scan[PORT_W-1:0])) ||
           (drop_found && (drop_port == pop_scan[PORT_W-1:0]));
     end
@@ -255,12 +265,13 @@ module msf_merge #(
 
   assign head_pop = pop;
 
-  // Close the next crossing when every port holds a marker. A pending marker
-  // is always of an open crossing, so it names the next crossing or, after a
-  // marker dropped for bad parity, a later one that implies it. Markers of
-  // later crossings stay pending for their own close.
+  // Close the next crossing when every port holds a marker or has drained
+  // it. A pending marker is always of an open crossing, so it names the next
+  // crossing or, after a marker dropped for bad parity, a later one that
+  // implies it. Markers of later crossings stay pending for their own close.
   assign normal_seq = closed_through_reg + 1'b1;
-  assign normal_close = &pend_valid_reg;
+  assign reached = pend_valid_reg | drained_reg;
+  assign normal_close = &reached;
 
   // Prefer the normal close when both name the same crossing. Every close,
   // closed-through step and forced-close report follows close_now.
@@ -312,6 +323,35 @@ module msf_merge #(
       pend_valid_next = {NUM_PORTS{1'b0}};
     end
   end
+
+  // Look up, for the crossing that is next after this cycle, whether each
+  // port has written its marker with every cluster of it gone. The lookup
+  // reads the ports' state of the previous cycle, which is safe because a
+  // drained crossing stays drained until long after its close.
+  assign drained_slot = closed_through_next[TRACK_W-1:0] + 1'b1;
+
+  generate
+    for (head = 0; head < NUM_PORTS; head = head + 1) begin : gen_drained
+      wire [TRACK_SLOTS-1:0] port_drained;
+
+      assign port_drained = marker_drained[head*TRACK_SLOTS+:TRACK_SLOTS];
+
+      always @* begin
+        drained_next[head] = port_drained[drained_slot] && !resync_load_reg && !init_busy_reg;
+      end
+    end
+  endgenerate
+
+  msf_tmr_reg #(
+      .WIDTH(NUM_PORTS)
+  ) u_drained (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d(drained_next),
+      .q(drained_reg),
+      .mismatch(mismatch[6])
+  );
 
   // Rotate after a grant or a drop
   always @* begin

@@ -18,6 +18,8 @@ module msf_port_queue #(
     output [       WIDTH-1:0] rd_data,
     input                     rd_pop,
     output [         PTR_W:0] level,
+    output [       PTR_W-1:0] write_pointer,
+    output [       PTR_W-1:0] read_pointer,
     output [             2:0] mismatch
 );
 
@@ -111,5 +113,7 @@ module msf_port_queue #(
   assign rd_valid = (level_reg != {(PTR_W + 1) {1'b0}});
   assign rd_data  = head_reg;
   assign level    = level_reg;
+  assign write_pointer = wr_ptr_reg;
+  assign read_pointer  = rd_ptr_reg;
 
 endmodule

@@ -116,6 +116,7 @@ module msf_top #(
   wire [NUM_PORTS-1:0] head_valid;
   wire [NUM_PORTS*ENTRY_W-1:0] head_entry;
   wire [NUM_PORTS-1:0] head_pop;
+  wire [NUM_PORTS*`MSF_TRACK_SLOTS-1:0] marker_drained;
   wire [NUM_PORTS-1:0] late_valid;
   wire [NUM_PORTS-1:0] late_pair;
   wire [NUM_PORTS*SEQ_W-1:0] late_seq;
@@ -390,6 +391,7 @@ module msf_top #(
           .head_valid(head_valid[port]),
           .head_entry(head_entry[port*ENTRY_W+:ENTRY_W]),
           .head_pop(head_pop[port]),
+          .marker_drained(marker_drained[port*`MSF_TRACK_SLOTS+:`MSF_TRACK_SLOTS]),
           .late_valid(late_valid[port]),
           .late_pair(late_pair[port]),
           .late_seq(late_seq[port*SEQ_W+:SEQ_W]),
@@ -414,6 +416,7 @@ module msf_top #(
       .head_valid(head_valid),
       .head_entry(head_entry),
       .head_pop(head_pop),
+      .marker_drained(marker_drained),
       .phase(phase),
       .seq(seq),
       .first_live(first_live),

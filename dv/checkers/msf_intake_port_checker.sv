@@ -39,6 +39,7 @@ module msf_intake_port_checker #(
     input [  STRIP_W-1:0] build_next_strip,
     input                 marker_write,
     input [          1:0] open_valid,
+    input [          7:0] cluster_width,
     input [  STRIP_W-1:0] open_first_0,
     input [  STRIP_W-1:0] open_last_0,
     input [  STRIP_W-1:0] open_first_1,
@@ -59,9 +60,8 @@ module msf_intake_port_checker #(
   localparam WRITES = 4;
   localparam [STRIP_W-1:0] LAST_STRIP = STRIP_W'(NUM_STRIPS - 1);
 
-  // Entries a transfer can still add, one per strip, and the room kept for
-  // the next transfer and two close markers
-  localparam READY_LIMIT = DEPTH - 2 - 2;
+  // Entries owed above which ready must be low
+  localparam READY_LIMIT = 20;
 
   reg                 marker_seen_reg;
   reg     [SEQ_W-1:0] marker_seq_reg;
@@ -73,6 +73,7 @@ module msf_intake_port_checker #(
   wire    [SEQ_W-1:0] build_distance;
   integer             slot;
   integer             owed;
+  wire                narrow;
 
   // Ready is low in reset and during initialization
   assert property (@(posedge clk) rst |-> !s_hit_ready)
@@ -97,16 +98,19 @@ module msf_intake_port_checker #(
       !init_busy
   ) && ($past(
       queue_level
-  ) <= DEPTH - 19) |-> s_hit_ready)
+  ) <= READY_LIMIT - 15) |-> s_hit_ready)
   else $error("intake: ready low with room in the queue");
 
-  // Count every entry that the port may still write without a new transfer
+  // Count every entry that the port may still write without a new transfer.
+  // A pair owes a second entry only while a bank has a maximum width of 1.
+  assign narrow = (cluster_width[3:0] <= 4'd1) || (cluster_width[7:4] <= 4'd1);
+
   always @* begin
     owed = queue_level + write_count + open_valid[0] + open_valid[1] + marker_write;
-    owed = owed + (capture_valid ? 1 + capture_pair : 0);
-    owed = owed + (request_valid ? 1 + request_pair : 0);
-    owed = owed + (build_valid ? 1 + build_pair : 0);
-    owed = owed + ((s_hit_valid && s_hit_ready) ? 1 + s_hit_pair : 0);
+    owed = owed + (capture_valid ? 1 + (capture_pair && narrow) : 0);
+    owed = owed + (request_valid ? 1 + (request_pair && narrow) : 0);
+    owed = owed + (build_valid ? 1 + (build_pair && narrow) : 0);
+    owed = owed + ((s_hit_valid && s_hit_ready) ? 1 + (s_hit_pair && narrow) : 0);
   end
 
   // Ready is low whenever the margin is not met
@@ -316,6 +320,7 @@ bind msf_intake_port msf_intake_port_checker #(
     .build_next_strip(build_next_strip_reg),
     .marker_write    (marker_write),
     .open_valid      (open_valid),
+    .cluster_width   (cluster_width),
     .open_first_0    (gen_layer[0].open_first_reg),
     .open_last_0     (gen_layer[0].open_last_reg),
     .open_first_1    (gen_layer[1].open_first_reg),

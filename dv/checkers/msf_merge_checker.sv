@@ -22,6 +22,7 @@ module msf_merge_checker #(
     input [             7:0] queue_drop_seq,
     input                    forced_close_valid,
     input [   NUM_PORTS-1:0] pend_valid,
+    input [   NUM_PORTS-1:0] drained,
     input [ NUM_PORTS*8-1:0] pend_seq,
     input [   NUM_PORTS-1:0] eligible,
     input [   NUM_PORTS-1:0] stale_marker,
@@ -116,11 +117,11 @@ module msf_merge_checker #(
       (phase == 0) && !init_busy |-> deadline_distance[7] || (deadline_distance == 8'd0))
   else $error("merge: deadline missed");
 
-  // A normal close follows a cycle in which every port held a marker
+  // A normal close follows a cycle in which every port held or drained a marker
   assert property (@(posedge clk) disable iff (rst) $past(
       !rst
   ) && m_close_valid && !forced_close_valid |-> $past(
-      &pend_valid
+      &(pend_valid | drained)
   ))
   else $error("merge: normal close of %0d without a marker of every port", m_close_seq);
 
@@ -176,6 +177,7 @@ bind msf_merge msf_merge_checker #(
     .queue_drop_seq    (queue_drop_seq),
     .forced_close_valid(forced_close_valid),
     .pend_valid        (pend_valid_reg),
+    .drained           (drained_reg),
     .pend_seq          (pend_seq_reg),
     .eligible          (eligible),
     .stale_marker      (stale_marker),

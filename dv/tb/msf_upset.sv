@@ -729,6 +729,8 @@ module msf_upset #(
     add_voted("u_intake_port", "u_hit_build", 9, ports);
     add_voted("gen_layer", "u_open", 16 + 2 * StripW, 2 * ports);
     add_voted("u_intake_port", "u_write_count", 3, ports);
+    add_voted("u_intake_port", "u_write_marker", 5, ports);
+    add_voted("u_intake_port", "u_track", 112, ports);
     add_voted("u_intake_port", "u_ready", 1, ports);
     add_voted("u_queue", "u_wr_ptr", 5, ports);
     add_voted("u_queue", "u_rd_ptr", 5, ports);
@@ -741,6 +743,7 @@ module msf_upset #(
     add_voted("u_merge", "u_output", Large ? 47 : 45);
     add_voted("u_merge", "u_init_busy", 1);
     add_voted("u_merge", "u_resync_load", 1);
+    add_voted("u_merge", "u_drained", ports);
     add_voted("u_voter", "u_visit_addr", BinW);
     add_voted("u_voter", "u_tick", 2);
     add_voted("u_voter", "u_credit", 7);

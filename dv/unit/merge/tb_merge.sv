@@ -99,6 +99,7 @@ module tb_merge #(
       .head_valid        (head_valid),
       .head_entry        (head_entry),
       .head_pop          (head_pop),
+      .marker_drained    ('0),
       .phase             (phase),
       .seq               (seq),
       .first_live        (first_live),
