@@ -84,6 +84,42 @@ Fitter result of n presented                                    <= 122
 Framer sends word w of n                                        126 + w
 ==============================================================  ======
 
+Close budget
+~~~~~~~~~~~~
+
+The last cluster of n on a port is written into the queue with the marker of
+n at the latest, and both are in the queue from cycle 68. The normal close of
+n must be decided by cycle 89, or the deadline forces it in that cycle. A pop
+in cycle t shows in the port's drained report in t + 1, and the merge
+registers the report and decides the close in t + 2, so the last cluster of
+n must leave its queue by cycle 87. That leaves 20 pop cycles (68 to 87).
+
+Only the entries ahead of the last cluster of n count against these 20
+cycles. Clusters of later crossings that stand between it and the marker, or
+ahead of the marker after it, do not hold the close back, because the port
+reports n drained without waiting for its marker to reach the head.
+
+==========================================================  ===========  ===========
+Term                                                        Large        Small
+==========================================================  ===========  ===========
+Pop cycles from cycle 68 to 87                              20           20
+Pops up to a cluster written at the ready limit             23           23
+Pops per cycle for one port, every port busy                1/4          1/2
+Pops of one port by cycle 87, every port busy               5            10
+Pops of one port by cycle 87, served alone                  20           20
+==========================================================  ===========  ===========
+
+The merge issues one entry a cycle over all ports, because the voter takes
+one vote a cycle, and it serves first the ports that have not reached the
+oldest open crossing. With every port at the ready limit the budget does not
+close in either build, and with one port at the limit and served alone it is
+three pops short. These are overload cases: the crossing is force-closed at
+cycle 90 and any of its clusters still queued are dropped and counted, as the
+interface specification allows. At the loss target's occupancy (Poisson mean
+6 clusters per crossing) the entries ahead of the last cluster of a crossing
+stay well below these bounds, and the loss runs (``make loss``) require that
+no crossing is force-closed in 100,000 crossings of each build.
+
 Units
 -----
 
@@ -454,26 +490,47 @@ slot 0 of the write stage when the queue runs empty, so the merge's pop
 decision in each cycle starts at flops instead of the array read.
 
 Ready is a register. It is high in the next cycle when the port is live and
-the entries the port may still write without a new transfer leave room for
-the transfer that ready admits and two markers. Each transfer counts one entry
-per strip::
+the entries the port may still write without a new transfer, its owed
+entries, are 20 or fewer::
 
     level + write count + open clusters + marker in the cluster stage
-      + (1 + pair) for the transfer of this cycle and for each transfer in
-        the capture, request and cluster stages
-      <= 32 - 2 - 2 = 28
+      + (1 + narrow pair) for the transfer of this cycle and for each
+        transfer in the capture, request and cluster stages
+      <= 20
 
-A strip adds at most one entry beyond the open cluster it replaces, which is
-already counted, so a pair adds at most two: the cluster of s and the open
-cluster of s + 1. A close adds its marker, and its closed clusters are open
-clusters already counted. Two markers are kept in reserve because a port can
-wait up to 14 cycles with a marker at its head while another crossing closes.
-The terms above the level add up to at most 15 (four in the write stage, two
-open clusters, two for each of four transfers and one marker), so ready stays
-high while the level is 13 or less. In the case of DR-27 (level 25 behind a
-held marker, both layers open, cluster width 1) the sum is 27 with nothing in
-flight, one pair is taken, the sum becomes 29 and ready falls in the next
-cycle. The queue then reaches at most 25 + 2 + 2 + 2 = 31 entries.
+A narrow pair is a pair while either configuration bank has a maximum
+cluster width of 1 (or 0). At a width of 1 a pair emits the cluster of s and
+leaves the open cluster of s + 1, two entries beyond the open cluster it
+replaces, which is already counted. At any wider width a transfer, single
+strip or pair, leaves one open cluster and emits at most the cluster it
+replaced or filled, so it counts one entry. Every transfer in flight belongs
+to a live crossing, whose bank is never written, so the two widths hold for
+it. A close adds its marker, and its closed clusters are open clusters
+already counted. The terms above the level add up to at most 15 (four in the
+write stage, two open clusters, two for each of four transfers and one
+marker), so ready stays high while the level is 5 or less. The queue holds at
+most 20 + 2 entries when ready falls, plus two markers written while it is
+low, so it never reaches its 32 entries.
+
+The limit of 20 comes from the close budget (Schedule) rather than from the
+queue depth. In the case of DR-27 (port 0 with its marker of k pending while
+port 1 sends 24 clusters of k, then pairs at cluster width 1 in every cycle)
+the owed entries reach 21 about ten cycles into the burst and ready falls, so
+the last clusters of k + 1 and k + 2 stand behind at most about 20 entries
+and leave the queue before their vote deadlines.
+
+Each port keeps, for each of 16 crossing slots (``seq[3:0]``), whether the
+crossing's marker has been written, whether its last cluster is still queued
+and that cluster's queue slot. The write stage records the slot of every
+cluster it writes under the cluster's crossing and marks the crossing of the
+marker it writes. A crossing's last cluster has left when the distance from
+the read pointer to its slot is no longer below the level. The port reports a
+crossing as drained (``marker_drained``) once its marker is written and its
+last cluster has left, whatever later crossings still stand in the queue. A
+marker of crossing m frees the slot of m + 8, which has closed long before,
+and crossing m + 16, which reuses that slot, writes its first cluster in cycle
+4 of its own crossing, eight cycles after that marker. A resync frees every
+slot.
 
 A mask read whose word has a double error returns ``mask_rd_err`` with the
 mask bits. The port uses the bits as read and, one cycle later, raises
@@ -525,6 +582,9 @@ Signal                   Dir  W               Meaning
 ``head_valid``           out  1               queue not empty
 ``head_entry``           out  ENTRY_W         entry at the head
 ``head_pop``             in   1               removes the head
+``marker_drained``       out  16              bit c: the marker of the crossing in slot
+                                              c is written and its last cluster has left
+                                              the queue
 ``late_valid``           out  1               a transfer dropped at lateness 7
 ``late_pair``            out  1               with ``late_valid``, the transfer was a
                                               pair below the last strip
@@ -552,7 +612,9 @@ at the read pointer is a copy of the head register that is never read again.
 The close of a crossing is voted in the capture, request and cluster stages,
 from the timer outputs up to the marker write, and the count of entries in
 the write stage is voted, because an upset there would write a marker of
-another crossing whose entry parity is valid, or lose one. The hit's
+another crossing whose entry parity is valid, or lose one. The marker of the
+write stage and the drain slots are voted, because an upset there would
+report a crossing drained while its last cluster is still queued. The hit's
 crossing, bank and history match in these stages are voted as well, because
 an upset there would move an accepted transfer into another crossing of its
 window. The transfer's valid bit, layer, strip and pair bit are not voted, so
@@ -582,6 +644,11 @@ Instance                   Width                           Content
                                                            width, room for one more strip, room
                                                            for two more
 ``u_write_count``          3                               entries in the write stage
+``u_write_marker``         5                               marker in the write stage, low four bits
+                                                           of its crossing
+``u_track``                112                             drain slots, 16 each: marker written,
+                                                           last cluster queued, then the queue
+                                                           slot of that cluster (16 x 5)
 ``u_ready``                1                               ready
 ``u_queue.u_wr_ptr``       5                               queue write pointer
 ``u_queue.u_rd_ptr``       5                               queue read pointer
@@ -595,10 +662,20 @@ msf_merge
 
 The merge takes one cluster a cycle round-robin from ports whose head is a
 cluster of an open crossing. A close marker at a port head moves into that
-port's pending-marker register when it is free. When every port's pending
-marker holds crossing k or a later one, the markers of k are cleared and the
+port's pending-marker register when it is free. A port has reached crossing
+k when its pending marker holds k or a later crossing, or when it reports k
+drained. When every port has reached k, the markers of k are cleared and the
 close of k is issued on the same cycle as any cluster, so a close costs no
-vote cycle. A port whose marker of k was dropped for bad parity therefore
+vote cycle. The drained report lets k close while clusters of later
+crossings still stand ahead of its marker, which they do whenever the front
+end sends them early. The marker of k then reaches the head of its queue
+after the close and is popped as a stale entry. The merge looks up the
+drained bit of each port for the crossing that is next after the current
+cycle, from the ports' report of the current cycle, and registers it in
+``u_drained``. A crossing stays drained until eight crossings after its
+marker, so the lookup one cycle behind the queues never reports a crossing
+that is not drained. A marker that reaches a head in the cycle that closes
+its crossing is popped without entering the pending register. A port whose marker of k was dropped for bad parity therefore
 closes k with its marker of k + 1. Because a pending marker always belongs to
 an open crossing, the close needs only the pending valid bits. The markers
 that a close retires are found in parallel with the decision, by comparing
@@ -611,7 +688,7 @@ pending marker may go on issuing the clusters behind it, but a cluster is
 issued only while its crossing is at most eight past the closed-through
 number, so it never reaches the accumulator or collector bank of a crossing
 that is still open, and never in the cycle that closes that bank. Ports that
-have not yet reached their pending marker are served first, because their
+have not yet reached the next crossing are served first, because their
 clusters hold back the oldest close. In phase 8 of crossing k + 9 the merge force-closes k unless it
 has closed, so the forced close is in its output register in cycle 90. It keeps the closed-through number, starting at ``first_live -
 1``. An entry of a closed crossing at a port head is popped at once and a
@@ -646,6 +723,8 @@ Instance (under ``msf_top``)           Width     Fields
                                                  drop count (3)
 ``u_merge.u_init_busy``                1         copy of ``init_busy``, reset to 1
 ``u_merge.u_resync_load``              1         copy of ``resync_load``
+``u_merge.u_drained``                  4 (2)     drained bit of each port for the next
+                                                 crossing
 =====================================  ========  ==============================================
 
 The entry parity of the queue head is checked here and belongs to the port
@@ -658,6 +737,7 @@ Signal                   Dir  W               Meaning
 ``head_valid``           in   P
 ``head_entry``           in   P x ENTRY_W
 ``head_pop``             out  P
+``marker_drained``       in   P x 16          from the ports
 ``phase``                in   4
 ``seq``                  in   8
 ``first_live``           in   8

@@ -18,7 +18,8 @@ protection rule of the design after they were written.
 DR-26 was found by reading the voter RTL after the stage checks were added.
 DR-27 and DR-28 came from the review of strip pairs on the hit ports, which
 were added because the small build's two ports could not meet the loss target
-at one strip a cycle.
+at one strip a cycle. DR-29 was found by two top-level tests that failed
+after the pairs were added, and changed the close rule of the merge.
 
 .. list-table::
    :header-rows: 1
@@ -313,15 +314,19 @@ at one strip a cycle.
        a queue that takes two entries a cycle and spills falls two entries
        behind at every close.
      - serious
-     - The ready margin counts one entry per strip of every transfer still in
-       the pipeline, the open clusters, the entries of the write stage and
-       the marker of a close, and keeps room for two entries of the next
-       transfer and two markers. The queue takes the four entries of a cycle
-       in order, with the marker last, from a registered write stage.
-     - ``pairs`` (``+test=pairs``) in both builds, ``loss`` in both builds,
-       and the intake checker's assertions in every top-level run: no queue
-       overflow, ready low whenever the margin is not met and no cluster
-       written behind its own marker.
+     - Ready counts the entries still owed: the level, the write stage, the
+       open clusters, the marker of a close and every transfer in the
+       pipeline, a pair as two entries while a bank has a maximum width of 1.
+       Ready falls above 20 owed entries, so the queue never overflows and the
+       last cluster of a crossing written behind a burst leaves the queue by
+       its vote deadline (close budget in the design). The queue takes the
+       four entries of a cycle in order, with the marker last, from a
+       registered write stage.
+     - ``pairs`` (``+test=pairs``) in both builds: ready falls during the
+       burst and the crossings after the held one close by their markers.
+       ``loss`` in both builds, and the intake checker's assertions in every
+       top-level run: no queue overflow, ready low above the limit and no
+       cluster written behind its own marker.
    * - DR-28
      - Small build, layer 0, cluster [254] open, a pair at strip 255. Strip
        256 wraps to 0, the mask of the second strip is read past the layer,
@@ -335,3 +340,21 @@ at one strip a cycle.
        assertions that a pair in the cluster stage never reaches past the
        last strip, an open cluster never ends below its first strip and every
        pair at the last strip is counted once.
+   * - DR-29
+     - Large build, every port busy, every cluster of k already issued. The
+       markers of k are written in cycle 67 behind five to seven clusters per
+       port of crossings k + 2 to k + 6, which the front end sent early as
+       pairs. The merge pops one entry a cycle, so the last marker of k
+       reaches its head after cycle 88 and k is force-closed with nothing to
+       drop (crossing 846 of ``same_cell``, crossing 511 of
+       ``epoch_rewrite``).
+     - serious
+     - Each port records the queue slot of the last cluster of every crossing
+       and reports the crossing drained once its marker is written and that
+       cluster has left. The merge closes k when every port holds a marker of
+       k or later or reports k drained, and serves first the ports that have
+       not. The drain state is voted.
+     - ``same_cell`` and ``epoch_rewrite`` in the large build, ``loss`` in
+       both builds, and the merge checker's assertion that a normal close
+       follows a cycle in which every port held or drained a marker. The
+       merge unit test drives no drained report.

@@ -564,10 +564,11 @@ The parity counters count as follows.
 
 * ``QUEUE_PARITY_DROPS`` counts every port whose head entry fails its parity
   check. All such entries are dropped in the cycle they reach the head. A
-  dropped close marker is implied by the port's next marker, because a port
-  writes its markers in crossing order. Its crossing closes when that marker
-  reaches the merge or at its vote deadline, whichever comes first, and no
-  other crossing waits for it.
+  dropped close marker delays no close, because the port also reports when
+  the last cluster of each crossing whose marker it has written has left its
+  queue, and that report alone lets the crossing close. The port's next
+  marker implies the dropped one as well, because a port writes its markers
+  in crossing order.
 * ``PIPE_PARITY_DROPS`` counts every failed check of every stage of every
   voter lane. Each of the read, modify and write stages checks its crossing,
   bank, address and write-enable fields in every cycle, and an operation that
