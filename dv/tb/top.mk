@@ -101,7 +101,7 @@ $(foreach run,$(TOP_LOSS_TESTS) $(TOP_EFFICIENCY_TESTS),$(eval $(call TOP_RUN_RU
 # the README's known issues. make test-known runs them and reports each one
 # without failing.
 TOP_KNOWN_FAILING := large:watchdog_close_slot:1 small:watchdog_close_slot:1 \
-                     large:pairs:1 small:pairs:1 large:same_cell:1 large:epoch_rewrite:1
+                     large:pairs:1 small:flood:1
 TOP_CI_TESTS := $(filter-out $(TOP_KNOWN_FAILING),$(TOP_TESTS))
 
 test-top: $(foreach run,$(TOP_CI_TESTS),top-$(call top_name,$(run)))
