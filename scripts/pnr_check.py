@@ -39,6 +39,9 @@ def check_size(args):
             path_name = module.split("$", 1)[1] if "$" in module else module
             units[".".join(path_name.split(".")[:2])] += int(count.group(1))
         module = None
+    # A design without kept submodules has no hierarchy section
+    if total is None and len(units) == 1:
+        total = sum(units.values())
     if total is None:
         print("pnr-check: FAIL no design hierarchy total in the synthesis statistics")
         return 1
@@ -47,6 +50,9 @@ def check_size(args):
         print(f"pnr-check: {cells:9d} cells in {unit}")
     print(f"pnr-check: {total} cells after synthesis, limit {args.limit}")
     if total > args.limit:
+        if args.warn:
+            print(f"pnr-check: WARN {total} cells is above the limit of {args.limit}, laid out at this size")
+            return 0
         print(f"pnr-check: FAIL {total} cells is above the limit of {args.limit}")
         return 1
     print("pnr-check: size PASS")
@@ -93,6 +99,14 @@ def check_signoff(args):
     # Print the cell figures
     for line in sections.get("Cells", []):
         print(f"pnr-check: {line}")
+    cell_text = "\n".join(sections.get("Cells", []))
+    cells = {}
+    for name, pattern in (("cells", r"^cells (\d+)$"), ("area", r"^cell area ([\d.]+) um2$")):
+        match = re.search(pattern, cell_text, re.M)
+        if match is None:
+            fail(f"no {name} figure in the report")
+        else:
+            cells[name] = match.group(1)
 
     # Count unrouted nets
     routing = "\n".join(sections.get("Routing", []))
@@ -125,6 +139,7 @@ def check_signoff(args):
                 fail(f"negative {check} slack at {corner}")
 
     # Count the router's violations
+    drc_count = None
     route_log = read(logs / "5_2_route.log")
     if route_log is not None:
         counts = re.findall(r"Number of violations = (\d+)", route_log)
@@ -138,17 +153,47 @@ def check_signoff(args):
     if drc is not None:
         entries = len(re.findall(r"^\s*violation type", drc, re.M))
         print(f"pnr-check: {entries} entries in the route DRC report")
+        drc_count = entries
         if entries:
             fail(f"{entries} entries in the route DRC report")
 
     # The final report step must have finished
     read(logs / "6_report.log")
 
+    if args.summary:
+        write_summary(args, cells, timing, drc_count, failures)
     if failures:
         print(f"pnr-check: FAIL ({len(failures)} problems)")
         return 1
     print("pnr-check: PASS")
     return 0
+
+
+def write_summary(args, cells, timing, drc_count, failures):
+    """Replace the unit's row of the summary table."""
+    columns = ["unit", "cells", "area_um2"]
+    columns += [f"{corner}_{check}_ps" for corner in CORNERS for check in CHECKS]
+    columns += ["drc", "result"]
+    row = [args.unit or args.design, cells.get("cells", "-"), cells.get("area", "-")]
+    for corner in CORNERS:
+        for check in CHECKS:
+            row.append(str(timing[(corner, check)][0]) if (corner, check) in timing else "-")
+    row.append("-" if drc_count is None else str(drc_count))
+    row.append("FAIL" if failures else "PASS")
+
+    # Keep the other units' rows in their order
+    path = Path(args.summary)
+    rows = []
+    if path.is_file():
+        rows = [line.split() for line in path.read_text().splitlines()[1:] if line.strip()]
+    rows = [old for old in rows if old[0] != row[0]] + [row]
+    widths = [max(len(str(item[index])) for item in rows + [columns]) for index in range(len(columns))]
+    lines = ["  ".join(f"{item:>{widths[index]}}" if index else f"{item:<{widths[index]}}"
+                       for index, item in enumerate(entry)) for entry in [columns] + rows]
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text("\n".join(lines) + "\n")
+    print(f"pnr-check: summary row {'  '.join(row)}")
+    print(f"pnr-check: wrote {path}")
 
 
 def main():
@@ -158,6 +203,9 @@ def main():
     parser.add_argument("--design", required=True, help="design nickname")
     parser.add_argument("--report", help="layout report of syn/pnr_report.tcl")
     parser.add_argument("--limit", type=int, default=40000, help="most cells after synthesis")
+    parser.add_argument("--warn", action="store_true", help="warn instead of failing above the limit")
+    parser.add_argument("--unit", help="unit name of the summary row")
+    parser.add_argument("--summary", help="summary table with one row per unit")
     args = parser.parse_args()
     if args.step == "size":
         return check_size(args)

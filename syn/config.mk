@@ -1,17 +1,35 @@
 # Medway-SF flow configuration for ASAP7
 
-# Build and RTL snapshot
+# Build, unit and RTL snapshot
 MSF_BUILD ?= large
+MSF_UNIT ?= top
 MSF_RTL_DIR ?= build/synth/rtl
+
+# Parameters that msf_top passes to each unit
+MSF_PARAMS_top = NUM_LAYERS NUM_STRIPS NUM_PORTS NUM_SLOPES NUM_BINS NUM_SEGMENTS LINK_W HB_SLOTS
+MSF_PARAMS_intake_port = NUM_LAYERS NUM_STRIPS
+MSF_PARAMS_merge = NUM_LAYERS NUM_STRIPS NUM_PORTS
+MSF_PARAMS_voter = NUM_LAYERS NUM_STRIPS NUM_SLOPES NUM_BINS
+MSF_PARAMS_hitbuf = NUM_LAYERS NUM_STRIPS HB_SLOTS
+MSF_PARAMS_collector = NUM_LAYERS NUM_SLOPES NUM_BINS NUM_SEGMENTS
+MSF_PARAMS_fitter = NUM_LAYERS NUM_STRIPS NUM_SLOPES NUM_BINS NUM_SEGMENTS LINK_W HB_SLOTS
+MSF_PARAMS_framer = NUM_LAYERS NUM_STRIPS NUM_PORTS NUM_SLOPES NUM_BINS NUM_SEGMENTS LINK_W
+MSF_PARAMS_config = NUM_LAYERS NUM_STRIPS NUM_PORTS NUM_SLOPES
+MSF_BUILD_PARAMS := $(shell sed -n 's/^-G\([A-Z_]*\)=\([0-9]*\)$$/\1=\2/p' $(MSF_RTL_DIR)/msf_$(MSF_BUILD).f)
 
 # Design
 export PLATFORM = asap7
+ifeq ($(MSF_UNIT),top)
 export DESIGN_NAME = msf_top
 export DESIGN_NICKNAME = msf_$(MSF_BUILD)
+else
+export DESIGN_NAME = msf_$(MSF_UNIT)
+export DESIGN_NICKNAME = msf_$(MSF_UNIT)_$(MSF_BUILD)
+endif
 export VERILOG_FILES := $(patsubst rtl/%,$(MSF_RTL_DIR)/%,$(shell grep -h '\.v$$' $(MSF_RTL_DIR)/msf_large.f))
 export VERILOG_INCLUDE_DIRS = $(MSF_RTL_DIR)
 export VERILOG_DEFINES = -DMSF_ASAP7_MACROS
-export VERILOG_TOP_PARAMS := $(shell sed -n 's/^-G\([A-Z_]*\)=\([0-9]*\)$$/\1 \2/p' $(MSF_RTL_DIR)/msf_$(MSF_BUILD).f)
+export VERILOG_TOP_PARAMS := $(subst =, ,$(filter $(addsuffix =%,$(MSF_PARAMS_$(MSF_UNIT))),$(MSF_BUILD_PARAMS)))
 export SDC_FILE = syn/constraints.sdc
 
 # Register file macros behind msf_ram_1r1w

@@ -2,24 +2,45 @@
 
 # Core clock, 360 MHz, in picoseconds
 set clk_period 2778
-set clk_port [get_ports clk]
+
+# Find the clock port as the input whose net reaches the flop clock pins.
+# The same file serves msf_top and each unit laid out alone, whose clock
+# port need not have the same name. Only the synthesized netlist, before
+# clock buffering, is constrained from this file.
+set clock_pins [dict create]
+foreach pin [all_registers -clock_pins] {
+  dict set clock_pins [get_full_name $pin] 1
+}
+set clk_port {}
+foreach port [all_inputs] {
+  foreach pin [get_fanout -from $port -flat -pin_levels 1] {
+    if { [dict exists $clock_pins [get_full_name $pin]] } {
+      lappend clk_port $port
+      break
+    }
+  }
+}
+if { [llength $clk_port] != 1 } {
+  error "constraints: expected one clock port, found [llength $clk_port]"
+}
 create_clock -name clk -period $clk_period $clk_port
 
 # Port budgets
-# The hit ports, fast commands and reset come from logic in the same clock
-# on the front-end board. The maximum leaves 1,000 ps for its clock-to-output
-# and board wire, and the minimum of 100 ps is its fastest clock-to-output,
-# which the hold check must not rely on being larger. The I2C address straps
-# are static and pass a synchronizer, and take the same budgets.
-set input_max 1000
-set input_min 100
+# Every port of msf_top and of each unit meets logic in the same clock,
+# either the front-end board, the serializer or a neighboring unit. An
+# input may arrive up to 40% of the period after the edge, which leaves the
+# driving side its flop, logic and wire, and an output must be ready 40% of
+# the period before the next edge for the logic and setup of the capturing
+# side. A path through a unit from input to output gets the remaining 20%.
+set input_max [expr { round(0.40 * $clk_period) }]
+set output_max [expr { round(0.40 * $clk_period) }]
 
-# The link word, hit ready and calibration pulse are captured in the same
-# clock by the serializer and the front end. The maximum gives them 1,000 ps
-# of setup and wire, and the minimum of 0 ps takes their hold time as covered
-# by the shortest board wire.
-set output_max 1000
-set output_min 0
+# Hold is split the same way on both sides of a port. An input is held for
+# at least 2% of the period after the edge, and an output must change no
+# earlier than that, so that two units meeting at a port never rely on each
+# other for more.
+set input_min [expr { round(0.02 * $clk_period) }]
+set output_min [expr { -round(0.02 * $clk_period) }]
 set non_clock_inputs [all_inputs -no_clocks]
 
 # Drive inputs from a buffer and load outputs with four buffer inputs
@@ -34,8 +55,12 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 
 # The I2C clock and data pins are asynchronous to clk and only enter the
 # design through the msf_sync wrapper, so their paths are not timed. They
-# keep the delays above so that every port has both values.
-set_false_path -from [get_ports {i2c_scl i2c_sda}]
+# keep the delays above so that every port has both values. Only msf_top
+# and msf_i2c_target have these pins.
+set i2c_pins [get_ports -quiet {i2c_scl i2c_sda}]
+if { [llength $i2c_pins] > 0 } {
+  set_false_path -from $i2c_pins
+}
 
 # The synchronous reset keeps the port budgets above. Its net is buffered
 # only at placement, so reports taken before placement leave it out.

@@ -1,61 +1,117 @@
-# Layout of the reduced build on ASAP7
+# Layout of the units at the reduced sizes on ASAP7
 
 PNR_DIR = $(BUILD)/pnr
 PNR_BUILD = reduced
 PNR_CORES ?= 4
+
+# Units of msf_top, largest first
+PNR_UNITS = config voter fitter hitbuf collector intake_port counters framer merge \
+            i2c_target fcmd timer watchdog
+PNR_UNIT ?=
+
 # The flow's practical size on this PDK
 PNR_CELL_LIMIT ?= 40000
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=syn/config.mk \
-           WORK_HOME=$(PNR_DIR)/flow MSF_RTL_DIR=$(PNR_DIR)/rtl MSF_BUILD=$(PNR_BUILD) \
-           NUM_CORES=$(PNR_CORES)
-PNR_RESULTS = $(PNR_DIR)/flow/results/asap7/msf_$(PNR_BUILD)/base
 
-PNR_SIGNOFF = $(PYTHON) scripts/pnr_check.py signoff --work $(PNR_DIR)/flow --design msf_$(PNR_BUILD) \
-              --report $(PNR_DIR)/report.txt
+# The configuration unit and the voter stay above the limit at the smallest
+# sizes that the RTL elaborates, because the coefficient table and the
+# accumulator words are held in flops. They are laid out at that size, so
+# their size check warns instead of stopping.
+PNR_OVERSIZE_UNITS = config voter
+
+# Without PNR_UNIT, pnr-synth and pnr-synth-report take the whole msf_top
+# (for make gl-reset) in build/pnr, and pnr and pnr-check take every unit.
+PNR_WORK = $(if $(PNR_UNIT),$(PNR_DIR)/$(PNR_UNIT),$(PNR_DIR))
+PNR_DESIGN = $(if $(PNR_UNIT),msf_$(PNR_UNIT)_$(PNR_BUILD),msf_$(PNR_BUILD))
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=syn/config.mk \
+           WORK_HOME=$(PNR_WORK)/flow MSF_RTL_DIR=$(PNR_WORK)/rtl MSF_BUILD=$(PNR_BUILD) \
+           MSF_UNIT=$(or $(PNR_UNIT),top) NUM_CORES=$(PNR_CORES)
+PNR_RESULTS = $(PNR_DIR)/flow/results/asap7/msf_$(PNR_BUILD)/base
+PNR_TAG = pnr$(if $(PNR_UNIT), $(PNR_UNIT)):
+
+PNR_SIZE = $(PYTHON) scripts/pnr_check.py size --work $(PNR_WORK)/flow --design $(PNR_DESIGN) \
+           --limit $(PNR_CELL_LIMIT) $(if $(filter $(PNR_UNIT),$(PNR_OVERSIZE_UNITS)),--warn)
+PNR_SIGNOFF = $(PYTHON) scripts/pnr_check.py signoff --work $(PNR_WORK)/flow --design $(PNR_DESIGN) \
+              --report $(PNR_WORK)/report.txt --unit $(PNR_UNIT) --summary $(PNR_DIR)/summary.txt
+
+ifneq ($(PNR_UNIT),)
+ifeq ($(filter $(PNR_UNIT),$(PNR_UNITS)),)
+$(error PNR_UNIT=$(PNR_UNIT) is not one of $(PNR_UNITS))
+endif
+endif
 
 .PHONY: pnr pnr-synth pnr-synth-report pnr-check
 
-# Synthesize the reduced build through the flow
+# Synthesize one unit, or the whole reduced build, through the flow
 pnr-synth:
-	@echo "pnr: checking tools"
-	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FAIL FLOW_HOME is not the OpenROAD flow"; exit 1; }
+	@echo "$(PNR_TAG) checking tools"
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || { echo "$(PNR_TAG) FAIL FLOW_HOME is not the OpenROAD flow"; exit 1; }
 	@for tool in yosys openroad klayout; do \
-	  command -v $$tool >/dev/null || { echo "pnr: FAIL $$tool not found"; exit 1; }; \
+	  command -v $$tool >/dev/null || { echo "$(PNR_TAG) FAIL $$tool not found"; exit 1; }; \
 	done
-	@echo "pnr: taking a snapshot of rtl"
-	rm -rf $(PNR_DIR)
-	mkdir -p $(PNR_DIR)
-	cp -r rtl $(PNR_DIR)/rtl
-	cp syn/msf_$(PNR_BUILD).f $(PNR_DIR)/rtl/
-	@echo "pnr: synthesizing $(PNR_BUILD) with $(PNR_CORES) cores, log in $(PNR_DIR)/flow.log"
-	@date +%s >$(PNR_DIR)/start_time.txt
-	@$(PNR_FLOW) synth >$(PNR_DIR)/flow.log 2>&1 || { \
-	  tail -30 $(PNR_DIR)/flow.log; echo "pnr: FAIL synthesis"; exit 1; }
-	@echo "pnr: synthesized in $$(( $$(date +%s) - $$(cat $(PNR_DIR)/start_time.txt) )) s"
+	@echo "$(PNR_TAG) taking a snapshot of rtl"
+	rm -rf $(PNR_WORK)/flow $(PNR_WORK)/rtl
+	rm -f $(addprefix $(PNR_WORK)/,flow.log start_time.txt synth_report.txt synth_timing.log report.txt report.log)
+	mkdir -p $(PNR_WORK)
+	cp -r rtl $(PNR_WORK)/rtl
+	cp syn/msf_$(PNR_BUILD).f $(PNR_WORK)/rtl/
+	@echo "$(PNR_TAG) synthesizing $(PNR_DESIGN) with $(PNR_CORES) cores, log in $(PNR_WORK)/flow.log"
+	@date +%s >$(PNR_WORK)/start_time.txt
+	@$(PNR_FLOW) synth >$(PNR_WORK)/flow.log 2>&1 || { \
+	  tail -30 $(PNR_WORK)/flow.log; echo "$(PNR_TAG) FAIL synthesis"; exit 1; }
+	@echo "$(PNR_TAG) synthesized in $$(( $$(date +%s) - $$(cat $(PNR_WORK)/start_time.txt) )) s"
 
-# Time the synthesized reduced build at WC before placement
+# Time the synthesized netlist at WC before placement
 pnr-synth-report:
-	@echo "pnr: timing the synthesized netlist"
-	@MSF_REPORT=$(PNR_DIR)/synth_report.txt $(PNR_FLOW) run RUN_SCRIPT=syn/report.tcl \
-	  >$(PNR_DIR)/synth_timing.log 2>&1 || { tail -30 $(PNR_DIR)/synth_timing.log; echo "pnr: FAIL synthesis timing"; exit 1; }
-	@sed -n '/^Setup at/,/endpoints failing/p' $(PNR_DIR)/synth_report.txt
-	@echo "pnr: report in $(PNR_DIR)/synth_report.txt"
+	@echo "$(PNR_TAG) timing the synthesized netlist"
+	@MSF_REPORT=$(PNR_WORK)/synth_report.txt $(PNR_FLOW) run RUN_SCRIPT=syn/report.tcl \
+	  >$(PNR_WORK)/synth_timing.log 2>&1 || { tail -30 $(PNR_WORK)/synth_timing.log; echo "$(PNR_TAG) FAIL synthesis timing"; exit 1; }
+	@sed -n '/^Setup at/,/endpoints failing/p' $(PNR_WORK)/synth_report.txt
+	@echo "$(PNR_TAG) report in $(PNR_WORK)/synth_report.txt"
 
-# Place, route and sign off the reduced build
+ifeq ($(PNR_UNIT),)
+
+# Lay out every unit in turn and fail at the end if any failed
+pnr:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr PNR_UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	echo "pnr: summary in $(PNR_DIR)/summary.txt"; \
+	cat $(PNR_DIR)/summary.txt; \
+	if [ -n "$$failed" ]; then echo "pnr: FAIL$$failed"; exit 1; fi; \
+	echo "pnr: PASS"
+
+# Check the reports of every unit again
+pnr-check:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-check PNR_UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	cat $(PNR_DIR)/summary.txt; \
+	if [ -n "$$failed" ]; then echo "pnr-check: FAIL$$failed"; exit 1; fi; \
+	echo "pnr-check: PASS"
+
+else
+
+# Place, route and sign off one unit. A failed step still writes the unit's
+# row of the summary.
 pnr: pnr-synth
-	$(PYTHON) scripts/pnr_check.py size --work $(PNR_DIR)/flow --design msf_$(PNR_BUILD) --limit $(PNR_CELL_LIMIT)
-	@echo "pnr: placing and routing"
-	@$(PNR_FLOW) >>$(PNR_DIR)/flow.log 2>&1 || { \
-	  tail -30 $(PNR_DIR)/flow.log; echo "pnr: FAIL flow"; exit 1; }
-	@echo "pnr: flow finished in $$(( $$(date +%s) - $$(cat $(PNR_DIR)/start_time.txt) )) s"
-	@echo "pnr: timing both corners"
-	@MSF_REPORT=$(PNR_DIR)/report.txt $(PNR_FLOW) run RUN_SCRIPT=syn/pnr_report.tcl \
-	  >$(PNR_DIR)/report.log 2>&1 || { tail -30 $(PNR_DIR)/report.log; echo "pnr: FAIL timing report"; exit 1; }
+	$(PNR_SIZE) || { $(PNR_SIGNOFF) || true; exit 1; }
+	@echo "$(PNR_TAG) placing and routing"
+	@$(PNR_FLOW) >>$(PNR_WORK)/flow.log 2>&1 || { \
+	  tail -30 $(PNR_WORK)/flow.log; echo "$(PNR_TAG) FAIL flow"; $(PNR_SIGNOFF) || true; exit 1; }
+	@echo "$(PNR_TAG) flow finished in $$(( $$(date +%s) - $$(cat $(PNR_WORK)/start_time.txt) )) s"
+	@echo "$(PNR_TAG) timing both corners"
+	@MSF_REPORT=$(PNR_WORK)/report.txt $(PNR_FLOW) run RUN_SCRIPT=syn/pnr_report.tcl \
+	  >$(PNR_WORK)/report.log 2>&1 || { \
+	  tail -30 $(PNR_WORK)/report.log; echo "$(PNR_TAG) FAIL timing report"; $(PNR_SIGNOFF) || true; exit 1; }
 	$(PNR_SIGNOFF)
 
-# Check the reports of the last layout again
+# Check the reports of the last layout of one unit again
 pnr-check:
 	$(PNR_SIGNOFF)
+
+endif
 
 # Gate-level reset check of the synthesized netlist in Icarus
 GL_NETLIST ?= $(PNR_RESULTS)/1_2_yosys.v
