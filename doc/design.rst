@@ -1563,68 +1563,90 @@ been synthesized, so the figures above do not show the effect.
 Port constraints
 ~~~~~~~~~~~~~~~~
 
-``syn/constraints.sdc`` serves ``make synth`` and ``make pnr``. Every port
-has a minimum and a maximum delay against ``clk``.
+``syn/constraints.sdc`` serves ``make synth`` and ``make pnr``, for
+``msf_top`` and for each unit laid out on its own. The clock port is found
+as the input whose net reaches the flop clock pins, and the clock is named
+``clk`` in every design. Every other port has a minimum and a maximum delay
+against ``clk``, given as a share of the 2,778 ps period.
 
-==================================================  =========  =========  ==============================================
-Ports                                               Maximum    Minimum    Reason
-==================================================  =========  =========  ==============================================
-``s_hit_*``, ``s_fcmd_*``, ``rst``                  1,000 ps   100 ps     driven by front-end logic in the same clock
-``i2c_addr``                                        1,000 ps   100 ps     static straps read through ``msf_sync``
-``i2c_scl``, ``i2c_sda``                            1,000 ps   100 ps     false path, asynchronous through ``msf_sync``
-``m_link_data``, ``s_hit_ready``, ``cal_pulse``     1,000 ps   0 ps       captured by the serializer and front end in
-                                                                          the same clock
-``i2c_sda_oe``                                      1,000 ps   0 ps       timed like the other outputs, although the
-                                                                          I2C controller samples it asynchronously
-==================================================  =========  =========  ==============================================
+=================  =======  ========  ===============================================
+Ports              Share    Delay     Reason
+=================  =======  ========  ===============================================
+inputs, maximum    40%      1,111 ps  flop, logic and wire of the driving side
+inputs, minimum    2%       56 ps     fastest change of the driving side after the edge
+outputs, maximum   40%      1,111 ps  logic and setup of the capturing side
+outputs, minimum   -2%      -56 ps    the same 56 ps, which the output must provide
+=================  =======  ========  ===============================================
 
-The 100 ps input minimum stands for the fastest clock-to-output of the
-driving logic, so hold at the inputs never relies on a slower one. Inputs
-are driven by a ``BUFx2`` and outputs load four buffer inputs. The false
-path from the I2C pins is the only timing exception.
+Every port of ``msf_top`` and of a unit meets logic in the same clock, on
+the front-end board, in the serializer or in a neighboring unit. The
+maximum delays leave each side of a port 60% of the period, so a path from
+an input through a unit to an output gets the remaining 20%. Two units that
+meet at a port overlap by 20% of the period, which is why the whole top is
+still timed at synthesis (``make synth``). The minimum delays split hold
+the same way, so a unit never relies on its neighbor for more than 56 ps.
+Inputs are driven by a ``BUFx2`` and outputs load four buffer inputs.
 
-Reduced build for layout
-~~~~~~~~~~~~~~~~~~~~~~~~
+The false path from ``i2c_scl`` and ``i2c_sda`` is the only timing
+exception, because those pins are asynchronous to ``clk`` and enter only
+through ``msf_sync``. It applies only where the pins exist, in ``msf_top``
+and ``msf_i2c_target``.
 
-``make pnr`` takes the whole ``msf_top``, every unit present, at the
-reduced sizes of ``syn/msf_reduced.f`` (4 layers of 64 strips, 2 ports,
-4 slopes by 16 intercept bins, 2 segments, a 16-bit link word and 8
-hit-buffer slots per layer). Fewer strips do not elaborate, because the
-strip-mask word is selected by the strip bits above bit 4. No array passes
-4,096 bits at these sizes, so the RAM wrapper keeps each one in flops and
-no macro is placed.
+Layout
+~~~~~~
 
-The flow synthesizes the build first and stops when the netlist has more
-than 40,000 cells, the flow's practical size on this PDK. The reduced build
-has 211,841 cells and 31,681 flops after synthesis (``make pnr-synth``), so
-it has not been placed or routed.
+The whole ``msf_top`` is far above the 40,000 cells that the OpenROAD flow
+handles on this PDK, even at the smallest sizes that the RTL elaborates, so
+it is synthesized and timed (``make synth``, ``make pnr-synth``) but not
+laid out. ``make pnr`` lays out each unit as its own top instead, at the
+reduced sizes of ``syn/msf_reduced.f`` (4 layers of 64 strips, 2 ports, 4
+slopes by 16 intercept bins, 2 segments, a 16-bit link word and 8 hit-buffer
+slots per layer). Fewer strips do not elaborate, because the strip-mask word
+is selected by the strip bits above bit 4. No array passes 4,096 bits at
+these sizes, so the RAM wrapper keeps each one in flops and no macro is
+placed.
 
-==========================  ========
-Unit                        Cells
-==========================  ========
-``msf_config``              49,264
-``msf_voter``               46,051
-``msf_fitter``              37,371
-``msf_hitbuf``              29,016
-``msf_collector``           11,846
-``msf_intake_port`` (two)   17,000
-``msf_counters``            7,644
-``msf_framer``              6,408
-other units                 7,241
-total                       211,841
-==========================  ========
+Each unit gets the parameters that ``msf_top`` passes it, taken from the
+reduced file list, and the sources of ``rtl/msf_large.f``. The intake port
+is laid out once, as port 0. The glue logic of ``msf_top`` (the event
+counts and the sum of the corrected-register counts) belongs to no unit and
+is not laid out.
 
-The units that set the size hardly shrink with the build parameters. The
-fitter's multipliers follow the 40-bit coefficients. The coefficient table
-keeps 2 banks of 16 coefficient sets of 128 bits in flops, with a 32-way
-read multiplexer, and the hit buffer keeps 16 crossings of 4 layers of 8
-slots. Each voter lane (10,656 cells) holds its 16 accumulator words of 96
-bits in flops, beside its forwarding registers. The copies of the voted
-registers take 14,760 cells. A layout below the limit would have to be made
-unit by unit.
+==================  ====================================================
+``PNR_UNIT``        Module
+==================  ====================================================
+``config``          ``msf_config``
+``voter``           ``msf_voter``
+``fitter``          ``msf_fitter``
+``hitbuf``          ``msf_hitbuf``
+``collector``       ``msf_collector``
+``intake_port``     ``msf_intake_port``
+``counters``        ``msf_counters``
+``framer``          ``msf_framer``
+``merge``           ``msf_merge``
+``i2c_target``      ``msf_i2c_target``
+``fcmd``            ``msf_fcmd``
+``timer``           ``msf_timer``
+``watchdog``        ``msf_watchdog``
+==================  ====================================================
 
-Before placement the reduced build has a worst setup slack of +890 ps at
-the slow corner, with none of its 31,613 endpoints failing (``make
-pnr-synth-report``). The worst paths run from the voted epoch register of
-the configuration unit through parity trees of the SECDED logic into the
-strip-mask words of the tables (39 logic levels).
+You can lay out one unit with ``make pnr PNR_UNIT=voter``. Without
+``PNR_UNIT``, ``make pnr`` lays out every unit in the order above, largest
+first, and fails at the end if any unit failed. Each unit runs in its own
+folder (``build/pnr/voter``) with 4 cores (``PNR_CORES``). A run of 50,000
+cells needs about 15 GB, so only one layout should run at a time.
+
+Each unit is synthesized first and stops when its netlist has more than
+40,000 cells. The configuration unit and the voter stay above that size at
+the reduced parameters, because the coefficient table and the accumulator
+words are held in flops, so their size check warns and they are laid out
+at that size. After routing, ``syn/pnr_report.tcl`` times the routed
+parasitics at WC and BC, and ``scripts/pnr_check.py`` fails on a missing
+report or section, an unrouted net, a router DRC violation or negative
+setup or hold slack at either corner. It writes one row per unit to
+``build/pnr/summary.txt``. ``make pnr-check`` runs the check again on the
+last layouts.
+
+The flow settings are shared by every unit (``syn/config.mk``): 40% core
+utilization, the platform's placement density of 0.60, a 20 ps hold margin
+and timing repair of every failing endpoint.

@@ -70,11 +70,15 @@ pnr-synth-report:
 
 ifeq ($(PNR_UNIT),)
 
-# Lay out every unit in turn and fail at the end if any failed
+# Lay out every unit in turn and fail at the end if any failed. A unit that
+# stops before its reports still gets a failing row in the summary.
 pnr:
 	@failed=""; \
 	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr PNR_UNIT=$$unit || failed="$$failed $$unit"; \
+	  $(MAKE) --no-print-directory pnr PNR_UNIT=$$unit || { \
+	    failed="$$failed $$unit"; \
+	    $(MAKE) --no-print-directory pnr-check PNR_UNIT=$$unit >/dev/null 2>&1 || true; \
+	  }; \
 	done; \
 	echo "pnr: summary in $(PNR_DIR)/summary.txt"; \
 	cat $(PNR_DIR)/summary.txt; \
