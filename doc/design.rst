@@ -1633,8 +1633,9 @@ is not laid out.
 You can lay out one unit with ``make pnr PNR_UNIT=voter``. Without
 ``PNR_UNIT``, ``make pnr`` lays out every unit in the order above, largest
 first, and fails at the end if any unit failed. Each unit runs in its own
-folder (``build/pnr/voter``) with 4 cores (``PNR_CORES``). A run of 50,000
-cells needs about 15 GB, so only one layout should run at a time.
+folder (``build/pnr/voter``) with 4 cores (``PNR_CORES``). Run one layout
+at a time, because the larger units swap on a machine shared with other
+builds.
 
 Each unit is synthesized first and stops when its netlist has more than
 40,000 cells. The configuration unit and the voter stay above that size at
