@@ -1651,3 +1651,32 @@ last layouts.
 The flow settings are shared by every unit (``syn/config.mk``): 40% core
 utilization, the platform's placement density of 0.60, a 20 ps hold margin
 and timing repair of every failing endpoint.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The table gives each unit's row of ``build/pnr/summary.txt`` after ``make
+pnr`` (slacks in ps at 360 MHz, after routing, with the routed parasitics).
+The cell count excludes tap and filler cells.
+
+==============  ======  ==========  =========  ========  =========  ========  ====  ======
+Unit            Cells   Area (um2)  WC setup   WC hold   BC setup   BC hold   DRC   Result
+==============  ======  ==========  =========  ========  =========  ========  ====  ======
+``timer``       2,446   401.5       998        24        1,358      36        0     pass
+``watchdog``    705     94.7        385        29        478        41        0     pass
+``fcmd``        926     136.9       258        26        418        43        0     pass
+``i2c_target``  1,564   249.6       1,311      25        1,498      35        0     pass
+==============  ======  ==========  =========  ========  =========  ========  ====  ======
+
+The worst setup paths of the fast-command decoder (``phase`` to
+``apply_receive``) and the watchdog (``phase`` to
+``watchdog_resync_early``) go from an input straight to an output, inside
+the 20% of the period that the port budgets leave for such a path.
+
+The configuration unit does not elaborate at 64 strips, because a layer's
+strip mask then fits one word and the word field of the mask address in
+``msf_config`` and ``msf_config_tables`` has no bits. The voter (46,125
+cells after synthesis) was placed and its clock tree built, with a worst
+setup slack of +293 ps at WC from ``s_clu_layer`` to a lane's offset
+register and 2,038 hold buffers, but it was stopped during global routing
+because the machine was swapping. The other units have not been laid out.
