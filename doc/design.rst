@@ -1666,12 +1666,16 @@ Unit            Cells   Area (um2)  WC setup   WC hold   BC setup   BC hold   DR
 ``watchdog``    705     94.7        385        29        478        41        0     pass
 ``fcmd``        926     136.9       258        26        418        43        0     pass
 ``i2c_target``  1,564   249.6       1,311      25        1,498      35        0     pass
+``merge``       1,816   253.7       -38        29        279        37        0     fail
 ==============  ======  ==========  =========  ========  =========  ========  ====  ======
 
 The worst setup paths of the fast-command decoder (``phase`` to
 ``apply_receive``) and the watchdog (``phase`` to
 ``watchdog_resync_early``) go from an input straight to an output, inside
-the 20% of the period that the port budgets leave for such a path.
+the 20% of the period that the port budgets leave for such a path. The
+merge fails setup at WC by 38 ps on the same kind of path, from ``seq`` to
+``head_pop`` through 13 logic levels (two endpoints, -74 ps in total). That
+path must be shortened in the RTL.
 
 The configuration unit does not elaborate at 64 strips, because a layer's
 strip mask then fits one word and the word field of the mask address in
@@ -1679,4 +1683,6 @@ strip mask then fits one word and the word field of the mask address in
 cells after synthesis) was placed and its clock tree built, with a worst
 setup slack of +293 ps at WC from ``s_clu_layer`` to a lane's offset
 register and 2,038 hold buffers, but it was stopped during global routing
-because the machine was swapping. The other units have not been laid out.
+because the machine was swapping. The framer was stopped during placement.
+The fitter, hit buffer, collector, intake port and counters have not been
+laid out.
