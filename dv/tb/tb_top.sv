@@ -860,13 +860,19 @@ module tb_top #(
       wait_xing(xing);
       random_crossing(xing, 1, 0);
 
-      // Keep port 0 saturated until the flood ends
+      // Keep every port saturated until the flood ends
+      // One port alone no longer forces a close, because the merge closes a crossing as soon
+      // as every port has drained it, so all ports together must bring more clusters of one
+      // crossing than the merge can issue by its vote deadline.
       if (xing < flood_end) begin
-        for (int cycle = 0; cycle < XingCycles; cycle++) begin
-          if (u_frontend.layer_queue[0].size() + u_frontend.layer_queue[1].size() > 24) break;
-          send_cluster(xing, strip % 2, strip % NUM_STRIPS, strip % NUM_STRIPS,
-                       XingCycles * xing + cycle);
-          strip += 3;
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          for (int cycle = 0; cycle < XingCycles; cycle++) begin
+            if (u_frontend.layer_queue[2*port].size() + u_frontend.layer_queue[2*port+1].size()
+                > 24) break;
+            send_cluster(xing, 2 * port + strip % 2, strip % NUM_STRIPS, strip % NUM_STRIPS,
+                         XingCycles * xing + cycle);
+            strip += 3;
+          end
         end
       end
 
