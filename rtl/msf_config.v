@@ -268,7 +268,7 @@ module msf_config #(
   wire [2:0] mask_lane = mask_byte_field[2:0];
   wire [OFFSET_INDEX_W-1:0] offset_item = {offset_bank_layer, offset_slope_field[SLOPE_W-1:0]};
   wire [COEF_ADDR_W-1:0] coef_addr = {addr_bank, coef_mask_field[NUM_LAYERS-1:0]};
-  wire [4:0] counter_index = counter_field[4:0];
+  wire [5:0] counter_index = counter_field[5:0];
 
   // Select the strip-mask word, none below the byte lane when a layer fits one word
   generate

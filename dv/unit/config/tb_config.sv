@@ -1463,6 +1463,12 @@ module tb_config
     bus_check(`MSF_REG_COUNTER_BASE + 16'd2 * `MSF_CNT_APPLIES + 16'd1);
     check_tables("end of initialization");
 
+    // Read every counter and the addresses past the last one
+    for (int counter = 0; counter <= NUM_COUNTERS; counter++) begin
+      bus_check(`MSF_REG_COUNTER_BASE + 16'(2 * counter));
+      bus_check(`MSF_REG_COUNTER_BASE + 16'(2 * counter + 1));
+    end
+
     // Load a configuration into the shadow
     $display("config: random configuration into the shadow");
     write_random_config(48);
