@@ -519,7 +519,7 @@ the owed entries reach 21 about ten cycles into the burst and ready falls, so
 the last clusters of k + 1 and k + 2 stand behind at most about 20 entries
 and leave the queue before their vote deadlines.
 
-Each port keeps, for each of 16 crossing slots (``seq[3:0]``), whether the
+The port's drain tracker (``msf_drain_track``) keeps, for each of 16 crossing slots (``seq[3:0]``), whether the
 crossing's marker has been written, whether its last cluster is still queued
 and that cluster's queue slot. The write stage records the slot of every
 cluster it writes under the cluster's crossing and marks the crossing of the
@@ -646,7 +646,7 @@ Instance                   Width                           Content
 ``u_write_count``          3                               entries in the write stage
 ``u_write_marker``         5                               marker in the write stage, low four bits
                                                            of its crossing
-``u_track``                112                             drain slots, 16 each: marker written,
+``u_drain.u_track``        112                             drain slots, 16 each: marker written,
                                                            last cluster queued, then the queue
                                                            slot of that cluster (16 x 5)
 ``u_ready``                1                               ready
@@ -1793,9 +1793,11 @@ merge fails setup at WC by 38 ps on the same kind of path, from ``seq`` to
 ``head_pop`` through 13 logic levels (two endpoints, -74 ps in total). That
 path must be shortened in the RTL.
 
-The configuration unit does not elaborate at 64 strips, because a layer's
-strip mask then fits one word and the word field of the mask address in
-``msf_config`` and ``msf_config_tables`` has no bits. The voter (46,125
+The configuration unit did not elaborate at 64 strips on the revision that
+was laid out, because a layer's strip mask then fits one word and the word
+field of the mask address in ``msf_config`` and ``msf_config_tables`` had no
+bits. The mask address takes no word field at that size now, but the unit
+has not been laid out since. The voter (46,125
 cells after synthesis) was placed and its clock tree built, with a worst
 setup slack of +293 ps at WC from ``s_clu_layer`` to a lane's offset
 register and 2,038 hold buffers, but it was stopped during global routing

@@ -75,13 +75,7 @@ module msf_intake_port #(
   localparam integer LAST_STRIP_INDEX = NUM_STRIPS - 1;
   localparam [STRIP_W-1:0] LAST_STRIP = LAST_STRIP_INDEX[STRIP_W-1:0];
   localparam [CFG4_W-1:0] ONE_STRIP = 1;
-  localparam TRACK_SLOTS = `MSF_TRACK_SLOTS;
   localparam TRACK_W = `MSF_TRACK_W;
-  localparam integer TRACK_REUSE_XINGS = TRACK_SLOTS / 2;
-  localparam [TRACK_W-1:0] TRACK_REUSE = TRACK_REUSE_XINGS[TRACK_W-1:0];
-  localparam TRACK_STATE_W = TRACK_SLOTS * (2 + PTR_W);
-  localparam ENTRY_SEQ_LSB = CENT_W + 2;
-  localparam ENTRY_MARKER_BIT = CENT_W + 10;
 
   // Hold the entries owed to 20, well below the 28 that the queue could take
   // with one more transfer and two markers. The lower limit keeps the last
@@ -184,20 +178,6 @@ module msf_intake_port #(
   wire                               write_marker_reg;
   wire    [             TRACK_W-1:0] write_marker_slot_reg;
 
-  // Drain tracking, one slot per crossing
-  wire    [         TRACK_SLOTS-1:0] track_marked_reg;
-  wire    [         TRACK_SLOTS-1:0] track_held_reg;
-  wire    [   TRACK_SLOTS*PTR_W-1:0] track_last_reg;
-  reg     [         TRACK_SLOTS-1:0] track_marked_next;
-  reg     [         TRACK_SLOTS-1:0] track_held_next;
-  reg     [   TRACK_SLOTS*PTR_W-1:0] track_last_next;
-  reg     [             TRACK_W-1:0] track_slot;
-  reg     [             TRACK_W-1:0] reuse_slot;
-  reg     [             ENTRY_W-1:0] track_entry;
-  integer                            track_write;
-  reg     [         TRACK_SLOTS-1:0] track_queued;
-  reg     [               PTR_W-1:0] check_distance;
-  integer                            track_check;
 
   // Ready lookahead
   wire                               live_next;
@@ -655,66 +635,27 @@ module msf_intake_port #(
       .mismatch(queue_mismatch)
   );
 
-  // Keep, for each crossing, the queue slot of its last cluster and whether
-  // that cluster is still queued. A slot is freed when the marker of the
-  // crossing eight later is written, which is after its own crossing has
-  // closed and before the crossing that reuses it writes a cluster.
-  always @* begin
-    track_marked_next = track_marked_reg;
-    track_last_next   = track_last_reg;
-    track_entry       = {ENTRY_W{1'b0}};
-    track_slot        = write_marker_slot_reg;
-    reuse_slot        = track_slot + TRACK_REUSE;
-
-    // Release slots whose last cluster has left the queue
-    track_held_next = track_queued;
-
-    // Note the marker and free the slot of the crossing eight later
-    if (write_marker_reg) begin
-      track_marked_next[track_slot] = 1'b1;
-      track_marked_next[reuse_slot] = 1'b0;
-      track_held_next[reuse_slot]   = 1'b0;
-    end
-
-    // Record the clusters written in this cycle
-    for (track_write = 0; track_write < QUEUE_WRITES; track_write = track_write + 1) begin
-      track_entry = write_entry_reg[track_write*ENTRY_W+:ENTRY_W];
-      if ((track_write < write_count_reg) && !track_entry[ENTRY_MARKER_BIT]) begin
-        track_slot = track_entry[ENTRY_SEQ_LSB+:TRACK_W];
-        track_held_next[track_slot] = 1'b1;
-        track_last_next[track_slot*PTR_W+:PTR_W] = queue_write_pointer + track_write[PTR_W-1:0];
-      end
-    end
-
-    if (resync_load) begin
-      track_marked_next = {TRACK_SLOTS{1'b0}};
-      track_held_next   = {TRACK_SLOTS{1'b0}};
-    end
-  end
-
-  // Vote the tracking, because a wrong slot would close a crossing before
-  // its last cluster has left
-  msf_tmr_reg #(
-      .WIDTH(TRACK_STATE_W)
-  ) u_track (
-      .clk     (clk),
-      .rst     (rst),
-      .en      (1'b1),
-      .d       ({track_marked_next, track_held_next, track_last_next}),
-      .q       ({track_marked_reg, track_held_reg, track_last_reg}),
-      .mismatch(track_mismatch)
+  // Track the last cluster of each crossing
+  msf_drain_track #(
+      .ENTRY_W(ENTRY_W),
+      .CENT_W (CENT_W),
+      .PTR_W  (PTR_W),
+      .WRITES (QUEUE_WRITES),
+      .COUNT_W(SLOT_COUNT_W)
+  ) u_drain (
+      .clk           (clk),
+      .rst           (rst),
+      .resync_load   (resync_load),
+      .marker_valid  (write_marker_reg),
+      .marker_slot   (write_marker_slot_reg),
+      .write_count   (write_count_reg),
+      .write_entry   (write_entry_reg),
+      .write_pointer (queue_write_pointer),
+      .read_pointer  (queue_read_pointer),
+      .level         (queue_level),
+      .marker_drained(marker_drained),
+      .mismatch      (track_mismatch)
   );
-
-  // Report a crossing drained as soon as its last cluster has left
-  always @* begin
-    for (track_check = 0; track_check < TRACK_SLOTS; track_check = track_check + 1) begin
-      check_distance = track_last_reg[track_check*PTR_W+:PTR_W] - queue_read_pointer;
-      track_queued[track_check] = track_held_reg[track_check] &&
-          ({1'b0, check_distance} < queue_level);
-    end
-  end
-
-  assign marker_drained = track_marked_reg & ~track_queued;
 
   // Raise ready when every entry that the pipeline can still write fits the
   // limit. A transfer counts one entry and an open cluster one. A pair counts

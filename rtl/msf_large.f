@@ -20,6 +20,7 @@ rtl/msf_i2c_target.v
 rtl/msf_counters.v
 rtl/msf_counter_events.v
 rtl/msf_port_queue.v
+rtl/msf_drain_track.v
 rtl/msf_intake_port.v
 rtl/msf_merge.v
 rtl/msf_voter_lane.v

@@ -736,7 +736,7 @@ module msf_upset #(
     add_voted("gen_layer", "u_open", 16 + 2 * StripW, 2 * ports);
     add_voted("u_intake_port", "u_write_count", 3, ports);
     add_voted("u_intake_port", "u_write_marker", 5, ports);
-    add_voted("u_intake_port", "u_track", 112, ports);
+    add_voted("u_drain", "u_track", 112, ports);
     add_voted("u_intake_port", "u_ready", 1, ports);
     add_voted("u_queue", "u_wr_ptr", 5, ports);
     add_voted("u_queue", "u_rd_ptr", 5, ports);
