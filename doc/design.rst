@@ -1793,12 +1793,15 @@ merge fails setup at WC by 38 ps on the same kind of path, from ``seq`` to
 ``head_pop`` through 13 logic levels (two endpoints, -74 ps in total). That
 path must be shortened in the RTL.
 
-The configuration unit does not elaborate at 64 strips, because a layer's
-strip mask then fits one word and the word field of the mask address in
-``msf_config`` and ``msf_config_tables`` has no bits. The voter (46,125
-cells after synthesis) was placed and its clock tree built, with a worst
-setup slack of +293 ps at WC from ``s_clu_layer`` to a lane's offset
-register and 2,038 hold buffers, but it was stopped during global routing
-because the machine was swapping. The framer was stopped during placement.
-The fitter, hit buffer, collector, intake port and counters have not been
-laid out.
+The configuration unit now elaborates at 64 strips, because the strip-mask
+address has no word field when a layer's mask fits one word. Yosys reads it
+with ``read_slang`` at the reduced sizes and ``hierarchy -check`` passes, but
+it has not been laid out. The voter (46,125 cells after synthesis) was placed
+and its clock tree built, with a worst setup slack of +293 ps at WC from
+``s_clu_layer`` to a lane's offset register and 2,038 hold buffers, but it was
+stopped during global routing because the machine was swapping. The counters
+(7,861 cells after synthesis) were placed, clock-tree synthesized and globally
+routed, but detailed routing was stopped before it finished, so they have no
+row. An earlier framer run (6,199 cells after synthesis) was stopped before
+routing. The fitter, hit buffer, collector and intake port
+have not been laid out.
