@@ -1801,7 +1801,9 @@ and its clock tree built, with a worst setup slack of +293 ps at WC from
 ``s_clu_layer`` to a lane's offset register and 2,038 hold buffers, but it was
 stopped during global routing because the machine was swapping. The counters
 (7,861 cells after synthesis) were placed, clock-tree synthesized and globally
-routed, but detailed routing was stopped before it finished, so they have no
-row. An earlier framer run (6,199 cells after synthesis) was stopped before
+routed with no setup or hold violation left by the repair after global
+routing (+960 ps at WC with global-route parasitics). Detailed routing was
+stopped in its second iteration, with 944 violations after the first, so the
+counters have no row. An earlier framer run (6,199 cells after synthesis) was stopped before
 routing. The fitter, hit buffer, collector and intake port
 have not been laid out.
