@@ -1793,14 +1793,17 @@ merge fails setup at WC by 38 ps on the same kind of path, from ``seq`` to
 ``head_pop`` through 13 logic levels (two endpoints, -74 ps in total). That
 path must be shortened in the RTL.
 
-The configuration unit did not elaborate at 64 strips on the revision that
-was laid out, because a layer's strip mask then fits one word and the word
-field of the mask address in ``msf_config`` and ``msf_config_tables`` had no
-bits. The mask address takes no word field at that size now, but the unit
-has not been laid out since. The voter (46,125
-cells after synthesis) was placed and its clock tree built, with a worst
-setup slack of +293 ps at WC from ``s_clu_layer`` to a lane's offset
-register and 2,038 hold buffers, but it was stopped during global routing
-because the machine was swapping. The framer was stopped during placement.
-The fitter, hit buffer, collector, intake port and counters have not been
-laid out.
+The configuration unit now elaborates at 64 strips, because the strip-mask
+address has no word field when a layer's mask fits one word. Yosys reads it
+with ``read_slang`` at the reduced sizes and ``hierarchy -check`` passes, but
+it has not been laid out. The voter (46,125 cells after synthesis) was placed
+and its clock tree built, with a worst setup slack of +293 ps at WC from
+``s_clu_layer`` to a lane's offset register and 2,038 hold buffers, but it was
+stopped during global routing because the machine was swapping. The counters
+(7,861 cells after synthesis) were placed, clock-tree synthesized and globally
+routed with no setup or hold violation left by the repair after global
+routing (+960 ps at WC with global-route parasitics). Detailed routing was
+stopped in its second iteration, with 944 violations after the first, so the
+counters have no row. An earlier framer run (6,199 cells after synthesis) was stopped before
+routing. The fitter, hit buffer, collector and intake port
+have not been laid out.
