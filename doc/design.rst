@@ -690,7 +690,11 @@ number, so it never reaches the accumulator or collector bank of a crossing
 that is still open, and never in the cycle that closes that bank. Ports that
 have not yet reached the next crossing are served first, because their
 clusters hold back the oldest close. In phase 8 of crossing k + 9 the merge force-closes k unless it
-has closed, so the forced close is in its output register in cycle 90. It keeps the closed-through number, starting at ``first_live -
+has closed, so the forced close is in its output register in cycle 90. The
+forced-close decision and the deadline crossing k are registered in phase 7
+(``u_deadline``) from ``seq`` and the closed-through number that phase 8 will
+hold, so neither ``seq`` nor ``phase`` reaches ``head_pop`` in the same
+cycle. This relies on the timer holding ``seq`` from phase 7 to phase 8. It keeps the closed-through number, starting at ``first_live -
 1``. An entry of a closed crossing at a port head is popped at once and a
 cluster so popped is reported as a queue drop. Every head entry that fails
 its parity check is popped in the cycle it is found, and
@@ -725,6 +729,8 @@ Instance (under ``msf_top``)           Width     Fields
 ``u_merge.u_resync_load``              1         copy of ``resync_load``
 ``u_merge.u_drained``                  4 (2)     drained bit of each port for the next
                                                  crossing
+``u_merge.u_deadline``                 9         forced close due in the next cycle, then
+                                                 its crossing (8)
 =====================================  ========  ==============================================
 
 The entry parity of the queue head is checked here and belongs to the port

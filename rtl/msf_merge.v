@@ -45,7 +45,7 @@ module msf_merge #(
   localparam BANK_SPAN = `MSF_ACC_BANKS;
   localparam [SEQ_W-1:0] INIT_CLOSED = `MSF_INIT_XINGS - 1;
   localparam INC_W = `MSF_CNT_INC_W;
-  localparam NUM_VOTED = 7;
+  localparam NUM_VOTED = 8;
   localparam TRACK_SLOTS = `MSF_TRACK_SLOTS;
   localparam TRACK_W = `MSF_TRACK_W;
 
@@ -73,9 +73,10 @@ module msf_merge #(
   wire                          init_busy_reg;
   wire                          resync_load_reg;
   wire    [          SEQ_W-1:0] deadline_seq;
-  wire    [          SEQ_W-1:0] deadline_distance;
+  wire    [          SEQ_W-1:0] deadline_seq_next;
+  wire    [          SEQ_W-1:0] deadline_distance_next;
   wire                          deadline;
-  wire    [          SEQ_W-1:0] deadline_early;
+  wire                          deadline_next;
   wire    [          SEQ_W-1:0] normal_seq;
   wire                          normal_close;
   wire                          close_now;
@@ -164,12 +165,25 @@ module msf_merge #(
   );
 
   // Force the crossing whose deadline is next in the last phase, so that its
-  // close is in the output register in phase 0 (cycle 90)
-  assign deadline_early = seq - EARLY_XINGS[SEQ_W-1:0];
-  assign deadline_distance = deadline_early - closed_through_reg;
-  assign deadline = (phase == `MSF_LAST_PHASE) && !init_busy_reg &&
-      !deadline_distance[SEQ_W-1] && (deadline_distance != {SEQ_W{1'b0}});
-  assign deadline_seq = deadline_early;
+  // close is in the output register in phase 0 (cycle 90). The decision is
+  // registered in the phase before, keeping seq and phase off the path to
+  // head_pop. That is exact because the timer holds seq and steps phase from
+  // 7 to 8, and closed_through_next is the closed-through number of phase 8.
+  assign deadline_seq_next = seq - EARLY_XINGS[SEQ_W-1:0];
+  assign deadline_distance_next = deadline_seq_next - closed_through_next;
+  assign deadline_next = (phase == `MSF_LAST_PHASE - 1) && !init_busy_early &&
+      !deadline_distance_next[SEQ_W-1] && (deadline_distance_next != {SEQ_W{1'b0}});
+
+  msf_tmr_reg #(
+      .WIDTH(1 + SEQ_W)
+  ) u_deadline (
+      .clk(clk),
+      .rst(rst),
+      .en(1'b1),
+      .d({deadline_next, deadline_seq_next}),
+      .q({deadline, deadline_seq}),
+      .mismatch(mismatch[7])
+  );
 
   // Classify each port head
   genvar head;

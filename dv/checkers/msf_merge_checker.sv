@@ -27,7 +27,9 @@ module msf_merge_checker #(
     input [   NUM_PORTS-1:0] eligible,
     input [   NUM_PORTS-1:0] stale_marker,
     input [   NUM_PORTS-1:0] parity_bad,
-    input                    grant_found
+    input                    grant_found,
+    input                    deadline,
+    input [             7:0] deadline_seq
 );
 
   localparam DEADLINE_XINGS = 10;
@@ -38,6 +40,9 @@ module msf_merge_checker #(
   wire    [7:0] cluster_distance;
   wire    [7:0] drop_distance;
   wire    [7:0] deadline_distance;
+  wire    [7:0] deadline_early;
+  wire    [7:0] early_distance;
+  wire          deadline_expected;
   reg           pend_error;
   reg     [7:0] pend_distance;
   integer       port;
@@ -72,6 +77,10 @@ module msf_merge_checker #(
   assign cluster_distance = m_clu_seq - closed_through;
   assign drop_distance = queue_drop_seq - closed_through;
   assign deadline_distance = (seq - DEADLINE_XINGS[7:0]) - closed_through;
+  assign deadline_early = seq - (DEADLINE_XINGS[7:0] - 8'd1);
+  assign early_distance = deadline_early - closed_through;
+  assign deadline_expected = (phase == `MSF_LAST_PHASE) && !init_busy && !early_distance[7] &&
+      (early_distance != 8'd0);
 
   // After a resync the next close is again the first live crossing
   always @(posedge clk) begin
@@ -129,6 +138,12 @@ module msf_merge_checker #(
       vote_stall
   ) |-> !m_clu_valid)
   else $error("merge: cluster issued after a stall");
+
+  // Match the deadline registered a phase early with the current seq and phase
+  assert property (@(posedge clk) disable iff (rst)
+      (deadline == deadline_expected) && (!deadline || (deadline_seq == deadline_early)))
+  else $error("merge: deadline %b of %0d, expected %b of %0d", deadline, deadline_seq,
+              deadline_expected, deadline_early);
 
   // Close every crossing by its deadline
   a_close_deadline :
@@ -201,5 +216,7 @@ bind msf_merge msf_merge_checker #(
     .eligible          (eligible),
     .stale_marker      (stale_marker),
     .parity_bad        (parity_bad),
-    .grant_found       (grant_found)
+    .grant_found       (grant_found),
+    .deadline          (deadline),
+    .deadline_seq      (deadline_seq)
 );

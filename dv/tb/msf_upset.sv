@@ -750,6 +750,7 @@ module msf_upset #(
     add_voted("u_merge", "u_init_busy", 1);
     add_voted("u_merge", "u_resync_load", 1);
     add_voted("u_merge", "u_drained", ports);
+    add_voted("u_merge", "u_deadline", 9);
     add_voted("u_voter", "u_visit_addr", BinW);
     add_voted("u_voter", "u_tick", 2);
     add_voted("u_voter", "u_credit", 7);
