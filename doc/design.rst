@@ -1788,16 +1788,17 @@ Unit            Cells   Area (um2)  WC setup   WC hold   BC setup   BC hold   DR
 ``watchdog``    705     94.7        385        29        478        41        0     pass
 ``fcmd``        926     136.9       258        26        418        43        0     pass
 ``i2c_target``  1,564   249.6       1,311      25        1,498      35        0     pass
-``merge``       1,816   253.7       -38        29        279        37        0     fail
+``merge``       1,907   274.3       5          25        303        36        0     pass
 ==============  ======  ==========  =========  ========  =========  ========  ====  ======
 
 The worst setup paths of the fast-command decoder (``phase`` to
 ``apply_receive``) and the watchdog (``phase`` to
 ``watchdog_resync_early``) go from an input straight to an output, inside
-the 20% of the period that the port budgets leave for such a path. The
-merge fails setup at WC by 38 ps on the same kind of path, from ``seq`` to
-``head_pop`` through 13 logic levels (two endpoints, -74 ps in total). That
-path must be shortened in the RTL.
+the 20% of the period that the port budgets leave for such a path. So does
+the merge's, from ``head_entry`` (the parity tree of port 1's head) to
+``head_pop[0]`` through 11 logic levels, with 5 ps to spare at WC. Its
+earlier worst path, from ``seq`` to ``head_pop``, was removed by registering
+the forced-close decision a phase early (``u_deadline``).
 
 The configuration unit now elaborates at 64 strips, because the strip-mask
 address has no word field when a layer's mask fits one word. Yosys reads it
