@@ -640,7 +640,13 @@ Run                            Crossings  Traffic  Frames    Wall time  Result
                                                                         read returns ``LATE_HITS``
 ``make gl-test``, seed 1       39,453     15,045   39,375    122 s      fails on the same read, run log
                                                                         identical to the RTL's
+``make gl-test-rtl``, seed 1,  39,453     15,045   39,375    5 s        passes, 50 register reads and 15
+after the counter-index fix                                             counters equal to the model
 =============================  =========  =======  ========  =========  ==================================
+
+The read failed because the configuration unit decoded five bits of the
+counter index, so counter 32 read as counter 0. The netlist has not been
+synthesized again since that fix, so ``make gl-test`` has not been run on it.
 
 Crossings counts every frame slot from reset, and traffic the crossings with
 hits. The wall time is that of the simulation alone. Converting the netlist
