@@ -905,47 +905,49 @@ output and the configuration's crossing tables.
 Results
 ~~~~~~~
 
-The target has not yet passed in full. One ``.ci/run`` in a fresh clone on an
-8-core machine built every testbench with coverage at ``-O0`` (the unit
-testbenches in about 8 minutes and both top-level testbenches in about 10)
-and ran every unit run and every top-level run of the small build. It
-stopped scheduling large-build runs after ``large:same_cell:1`` failed (see
-the README's known issues), and the longest runs (``regs``, ``reset_alone``,
-``reset_ports``, ``epoch_partial`` and ``epoch_rewrite``) ran about ten
-times slower at ``-O0`` than at ``-O1`` and were ended after 45 minutes. The
-coverage testbenches therefore build at ``-O1`` now, which has not been
-timed. ``scripts/coverage.py`` over the 78 data files that were written gave:
+The target has not been scored on this revision. ``make test COVERAGE=1``
+was started in a fresh clone beside the other steps of ``.ci/run`` and had
+not finished when this revision was written. The last full scoring (78 data
+files, before the large-build runs were added) gave 99.76% of lines in both
+builds and 98.21% (large) and 98.75% (small) of branches.
 
-==========  ====================  ====================
-Build       Lines                 Branches
-==========  ====================  ====================
-Large       816 of 818 (99.76%)   550 of 560 (98.21%)
-Small       816 of 818 (99.76%)   553 of 560 (98.75%)
-==========  ====================  ====================
+``c_apply_six_in_flight`` is hit by ``epoch_in_flight``, which passes in the
+small build and fails its model check in the large build, so the point is
+listed as missed for the large build in ``dv/coverage/known_missed.tsv``.
+``hitbuf_overflow`` passes in both builds with every frame compared and
+``HITBUF_OVERFLOWS`` as the model predicts, and reaches
+``c_hitbuf_overflow``. ``c_apply_refused_drain``, ``c_apply_refused_copy``
+and ``c_resync_drain`` are bound to ``msf_config_epoch``, which holds the
+drain and copy registers since the configuration unit was split. Before that
+they were implicit nets that no run could hit.
 
-Every cover point was hit in the small build except ``c_apply_six_in_flight``
-and ``c_hitbuf_overflow``, which no test reaches. In the large build
-``c_orbit_wrap_shortest``, ``c_orbit_wrap_longest``, ``c_resync_mid_traffic``
-and ``c_queue_drop`` were not hit, because the runs that reach them in the
-small build were never started.
+Build time
+~~~~~~~~~~
 
-Since then the configuration unit was split, and ``c_apply_refused_drain``,
-``c_apply_refused_copy`` and ``c_resync_drain`` were bound to a module that
-no longer held the drain and copy registers, so Verilator made them implicit
-nets and the points could not be hit (its ``IMPLICIT`` warning in the build
-log). They are now bound to ``msf_config_epoch``, and the coverage run of
-``epoch_in_flight`` below hit ``c_apply_refused_drain`` twice, once for each
-refused apply.
+The top-level testbenches once spent over an hour compiling one C++
+function. Verilator inlines every task and function that a test calls, and
+the front end's ``push_cluster`` with its replay checks expanded to about
+5,000 lines at each of the 63 places that the ``pairs`` test sends a cluster.
+The replay and bandwidth checks are now functions of their arguments alone,
+marked ``no_inline_task``, the testbench files are left out of coverage, and
+the cold C++ files build at ``-O0`` (``SIM_OPT_SLOW``) while the hot ones
+keep ``-O1`` (``SIM_OPT``). The largest generated function is now about
+84,000 lines (``reset_ports``), and the two largest files compile in about
+6 minutes each at ``-O1`` on a loaded machine.
 
-``c_apply_six_in_flight`` was hit in a coverage run of ``epoch_in_flight``
-in the small build, in every cycle after the first switch had voted a
-cluster of each of its six older crossings in the old bank. That run fails
-its model check, so the point stays in ``dv/coverage/known_missed.tsv``.
-``hitbuf_overflow`` passes in the small build with every one of its 149
-data frames compared bit for bit and ``HITBUF_OVERFLOWS`` at 42 as the model
-predicts, and it hit ``c_hitbuf_overflow`` 42 times. Both runs were made on a
-coverage testbench built with ``SIM_OPT=-O0``. Neither test has been run in
-the large build.
+The whole ``.ci/run`` was not timed on this revision. Its steps were run in
+two fresh clones at once on the 8-core machine, beside other builds:
+
+======================  ====================  ===========
+Step                    Jobs                  Time
+======================  ====================  ===========
+``make lint``           4                     91 s
+``make elab``           4                     48 s
+``make formal``         ``JOBS=3``            264 s
+``make mutants``        ``JOBS=6``            2,406 s
+``make test             8                     not finished
+COVERAGE=1``
+======================  ====================  ===========
 
 Formal
 ------

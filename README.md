@@ -20,7 +20,7 @@ crossings after the crossing the hits belong to. Everything runs in one
 
 ## Builds
 
-| Parameter | Large | Small | Reduced (layout only) |
+| Parameter | Large | Small | Reduced (layout and gate level) |
 | --- | --- | --- | --- |
 | Layers x strips | 8 x 512 | 4 x 256 | 4 x 64 |
 | Hit ports | 4 | 2 | 2 |
@@ -29,22 +29,23 @@ crossings after the crossing the hits belong to. Everything runs in one
 | Link word | 32 bits | 16 bits | 16 bits |
 | Hit-buffer slots per layer | 8 | 12 | 8 |
 
-`rtl/msf_large.f` and `rtl/msf_small.f` list the sources of each build. The
-top level is `msf_top`. The specification is in `doc/interface.rst`, the
-design in `doc/design.rst`, the verification plan in `doc/verification.rst`
-and the design review findings in `doc/design_review.rst`.
+`rtl/msf_large.f` and `rtl/msf_small.f` list the sources of each build and
+`syn/msf_reduced.f` the reduced build, which `make lint`, `make elab` and the
+`random` and `upsets` runs of `make test` also cover. The top level is
+`msf_top`. The specification is in `doc/interface.rst`, the design in
+`doc/design.rst`, the verification plan in `doc/verification.rst` and the
+design review findings in `doc/design_review.rst`.
 
-The two shipped builds are synthesized and timed (`make synth`, `make
-synth-small`) but not laid out, because the large build is about a million cells and the OpenROAD flow is
-practical only below about 40,000. `make pnr` takes the whole `msf_top`,
-every unit present, at the reduced sizes of `syn/msf_reduced.f`. The RTL
-needs at least 64 strips (two 32-bit strip-mask words per layer), and an
-intercept bin is four strips wide, so 64 strips give 16 bins. At these
+The whole `msf_top` of both shipped builds is synthesized and timed (`make
+synth`, `make synth-small`) but not laid out, because the large build is
+about a million cells and the OpenROAD flow is practical only below about
+40,000. `make pnr` lays out each unit of `msf_top` as its own top at the
+reduced sizes, from one `syn/config.mk` and one `syn/constraints.sdc`. The
+configuration unit and the voter stay above 40,000 cells at those sizes and
+are laid out at that size. The reduced build needs at least 64 strips, and
+an intercept bin is four strips wide, so 64 strips give 16 bins. At these
 sizes no array passes the 4,096 bits at which the RAM wrapper maps to the
-register-file macros (an accumulator lane holds 16 words of 96 bits and the
-coefficient table exactly 32 words of 128 bits), so every array stays in
-flops. Even so the reduced build synthesizes to 211,841 cells, and `make
-pnr` stops at its size check (see Known issues).
+register-file macros, so every array stays in flops.
 
 ## Use
 
@@ -52,10 +53,10 @@ The test command is `.ci/run`. It runs these targets:
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both builds, and a C syntax check of `sw/msf_regs.h` |
-| `make test COVERAGE=1` | model self-test, unit tests, top-level tests of both builds, each testbench built with line, branch and user coverage |
-| `make coverage` | line and branch coverage of the RTL and the test plan's cover points over those runs, at least 90% per build and in total |
-| `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
+| `make lint` | Verilator `-Wall` and slang on both shipped builds and the reduced build, and a C syntax check of `sw/msf_regs.h` |
+| `make test COVERAGE=1` | model self-test, unit tests, top-level tests of both builds and the `random` and `upsets` runs of the reduced build, each testbench built with line, branch and user coverage |
+| `make coverage` | line and branch coverage of the RTL and the test plan's cover points over those runs, at least 90% per shipped build and in total, the reduced build reported without a limit |
+| `make elab` | Yosys elaboration of both shipped builds and the reduced build, no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the voted register, the framer, the configuration epochs and the Hough cells at small sizes (below) |
 | `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (54 rows, 47 active, 5 proved equivalent, 2 waived) |
 | `make mutants-prove` | eqy and SymbiYosys proofs of the planted faults marked equivalent |
@@ -76,16 +77,20 @@ Layout and gate-level runs are outside `.ci/run` too.
 
 | Target | What it does |
 | --- | --- |
-| `make pnr-synth` | synthesizes the reduced build through the flow (`build/pnr/flow`) |
+| `make pnr-synth` | synthesizes the whole reduced `msf_top` through the flow (`build/pnr/flow`), or one unit with `PNR_UNIT` |
 | `make pnr-synth-report` | per-unit cells, flops and macros and the worst setup paths of the last `make pnr-synth` at WC before placement, in `build/pnr/synth_report.txt` |
-| `make pnr` | `make pnr-synth`, then fails if the design is above 40,000 cells, then places, routes and times it at the WC and BC corners and runs the sign-off check |
-| `make pnr-check` | the sign-off check alone on the last layout: every report and section present, no unrouted net, no router DRC violation, no negative setup or hold slack at either corner |
+| `make pnr PNR_UNIT=merge` | synthesizes one unit at the reduced sizes, checks its size, places, routes and times it at the WC and BC corners and runs the sign-off check, in `build/pnr/merge` |
+| `make pnr` | the same for all 13 units in turn, largest first, failing at the end if any unit failed, with one row per unit in `build/pnr/summary.txt` |
+| `make pnr-check` | the sign-off check alone on the last layout of one unit or of all: every report and section present, no unrouted net, no router DRC violation, no negative setup or hold slack at either corner |
 | `make gl-reset` | Icarus simulation of the synthesized netlist of the reduced build with the ASAP7 cell models, from unknown state through reset, checking that `s_hit_ready`, `m_link_data`, `i2c_sda_oe` and `cal_pulse` are known in each of the 2,000 cycles after reset |
+| `make gl-test` | port-only top-level test (`dv/tb/tb_gl.sv`) of the reduced build's synthesized netlist, flattened by Yosys from the ASAP7 Liberty functions and run in Verilator, checked by the reference model |
+| `make gl-test-rtl` | the same test on the reduced build's RTL |
 
-`syn/config.mk` and `syn/constraints.sdc` serve both `make synth` and
-`make pnr`. The SDC gives every port a minimum and a maximum delay and
-states its reasons. The one exception is the false path from the
-asynchronous I2C pins, which enter through the synchronizer wrapper.
+`syn/config.mk` and `syn/constraints.sdc` serve `make synth` and `make
+pnr`. The SDC gives every port of a unit a maximum delay of 40% and a
+minimum of 2% of the period and states its reasons. The one exception is
+the false path from the asynchronous I2C pins, which enter through the
+synchronizer wrapper.
 
 ## Features
 
@@ -96,8 +101,10 @@ asynchronous I2C pins, which enter through the synchronizer wrapper.
   counted.
 - Strip mask of each crossing's own configuration bank, clusters per layer
   with a maximum width, centroids in 1/8 strips, close markers at cycle 63 and
-  an ordered merge that closes crossings without costing a vote cycle, with a
-  forced close at the vote deadline and recovery after a flooded port.
+  an ordered merge that closes a crossing without costing a vote cycle once
+  every port holds its marker or has written it with every cluster of the
+  crossing gone, with a forced close at the vote deadline and recovery after
+  a flood.
 - Hough voter with one lane per slope bin, a three-stage read-modify-write
   per lane into dual-port RAM with forwarding at distances one and two, tags,
   cell parity and a paced background sweep that keeps every word within the
@@ -109,7 +116,8 @@ asynchronous I2C pins, which enter through the synchronizer wrapper.
   removal and top-K ranking, one crossing per cycle.
 - Fitter with roads centred on the bin, the nearest hit per layer chosen in
   one cycle, per-mask coefficients and a pipelined multiplier datapath, slope,
-  intercept, chi-square and quality.
+  intercept, chi-square and quality, and no result for a crossing still open
+  at its candidate read (cycle 104).
 - One frame per crossing at a fixed phase, 14 crossings after its hits, with
   CRC-16, idle frames and alignment frames after reset.
 - Two configuration banks of every table and setting, read by each crossing's
@@ -134,29 +142,44 @@ asynchronous I2C pins, which enter through the synchronizer wrapper.
 ## Results
 
 Figures come from the make targets named in each row, on the builds named.
+Unless a row names an earlier revision, it was measured on this revision.
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
 | Latency | segment of crossing n in the frame of n + 14 | every frame of every top-level test, checked by the receiver model and the reference model | `make test`, `make loss` |
-| Loss, large build, one strip per transfer (before pairs, seed 1) | no hit lost at Poisson mean 6 over 100,000 crossings, with I2C shadow writes | 1,200,725 strips sent, none late by port bandwidth or sent late, 0 late and 0 out-of-window hits, 0 queue drops, forced closes, hit-buffer overflows and parity drops, no port held back, no vote cycle lost to the sweep | `make loss` |
-| Loss, small build, one strip per transfer (before pairs, seed 1) | as above | 1,197,800 strips sent, 8 (6 clusters) that its two ports cannot carry within the window, all 8 dropped as late hits as the reference model predicts, no other drop, no port held back, no vote cycle lost (fails, see known issues) | `make loss` |
-| Loss, small build, lower occupancy, one strip per transfer (before pairs) | none (measures the bandwidth limit) | Poisson mean 5: 1,000,094 strips, no hit lost. Mean 5.25: 1,049,281 strips, no hit lost | `make loss-occupancy LOSS_MEANS="5 5.25"` |
-| Loss, small build, mean 5.5, one strip per transfer (before pairs) | none (measures the bandwidth limit) | 1,099,746 strips, 13 (7 clusters) late by port bandwidth and dropped as late hits | `make loss-occupancy LOSS_MEANS=5.5` |
-| Efficiency, large build | at least 98% | 100.00% (10,000 of 10,000 tracks) | `make efficiency` |
-| Efficiency, small build | at least 98% | 99.36% (9,936 of 10,000 tracks) | `make efficiency` |
-| Fit accuracy | within 1 LSB of NumPy | worst 0.525 LSB slope, 0.500 LSB intercept over 88,072 segments of both builds | `make efficiency`, `make loss` |
-| Frames against the reference model | bit for bit | every frame of every top-level run in `make test` matches | `make test` |
-| Coverage | 90% of RTL lines and branches per build and in total, every cover point of the test plan | partial run (78 data files, large top-level runs missing): lines 99.76% in each build, branches 98.21% large and 98.75% small; two cover points reached by no test, see known issues | `make test COVERAGE=1`, `make coverage` |
-| Formal proofs | the four invariants at 4 slopes by 8 intercepts | voted register corrects one upset copy in a cycle, unbounded (widths 1, 8, 13); one whole frame per crossing slot with its crossing's segment count and the alignment slots after reset and resync, unbounded by 4-induction (small build); no bank that a live crossing uses is written or copied into, and every crossing and frame header keeps the bank and epoch of its start, with applies, refused applies, resyncs and resets arriving freely, unbounded by 4-induction (4 layers, 4 slopes); every Hough cell read equals the accepted votes of its crossing, bounded to 16 cycles from reset for each of 4 lanes (8 bins) and to 5 cycles from a free state for lane 0, including saturation; 182 s with `JOBS=2` on a loaded machine (109 s of CPU) | `make formal` |
-| Synthesis, large build (RTL with the intake hit fields voted and the merge's close rule, before the per-register vote counts and the collector and voter changes) | 360 MHz on ASAP7 | 1,081,229 cells, 116,782 flops, 136 macros, worst setup slack +552 ps at the slow corner before placement, 0 of 127,308 endpoints failing, three flops for each of 2,702 voted bits in 224 voted registers | `make synth` |
-| Synthesis, reduced build | 360 MHz on ASAP7 | 211,841 cells, 31,681 flops, no macro, worst setup slack +890 ps at the slow corner before placement, 0 of 31,613 endpoints failing, three flops for each of 2,311 voted bits in 156 voted registers, 24 minutes with 4 cores | `make pnr-synth`, `make pnr-synth-report` |
-| Layout, reduced build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 360 MHz, with minimum and maximum delays on every port | not laid out: 211,841 cells and 31,681 flops after synthesis, above the 40,000-cell limit, so the run stops at its size check (fails) | `make pnr` |
-| Gate-level reset, reduced build | synthesized netlist, started from X in Icarus, leaves reset with every control output known | netlist of `make pnr-synth`: `s_hit_ready`, `m_link_data`, `i2c_sda_oe` and `cal_pulse` known in all 2,000 cycles after 8 cycles of reset | `make gl-reset` |
-| Gate-level top-level test | synthesized netlist passes one top-level test against the reference model | not built (see known issues) | none |
+| Loss, small build, with strip pairs | no hit lost at Poisson mean 6 over 100,000 crossings, with I2C shadow writes | seed 1: 1,197,800 strips in 798,840 transfers (398,960 pairs), none late by port bandwidth or sent late, 0 late and 0 out-of-window hits, 0 queue drops, forced closes and hit-buffer overflows, all 101,802 frames equal to the model, worst fit 0.429 LSB; seed 2: 1,201,795 strips, the same zeros and frames. No hit is lost, but each run holds one port's ready low for one cycle (port 1 in seed 1, port 0 in seed 2), which the run's own check fails (fails, see known issues) | `make loss`, model figures from `dv/model/msf_check.py` on the run logs |
+| Loss, large build, with strip pairs | as above | seed 1 passes: 1,200,725 strips in 800,823 transfers (399,902 pairs), none late by port bandwidth or sent late, 0 late and 0 out-of-window hits, 0 queue drops and forced closes, no port held back, all 101,802 frames equal to the model, worst fit 0.524 LSB slope and 0.500 LSB intercept; seed 2 had not finished | `make loss` (`top-large-loss-1-full`) |
+| Efficiency, large build (before the strip-pair intake) | at least 98% | 100.00% (10,000 of 10,000 tracks) | `make efficiency` |
+| Efficiency, small build (before the strip-pair intake) | at least 98% | 99.36% (9,936 of 10,000 tracks) | `make efficiency` |
+| Fit accuracy (before the strip-pair intake) | within 1 LSB of NumPy | worst 0.525 LSB slope, 0.500 LSB intercept over 88,072 segments of both builds | `make efficiency`, `make loss` |
+| Frames against the reference model | bit for bit | every frame of every top-level run in `make test` that finished on this revision matches (the runs listed in known issues fail) | `make test` |
+| Coverage | 90% of RTL lines and branches per build and in total, every cover point of the test plan | not measured on this revision: `make test COVERAGE=1` had not finished when this revision was written, so `make coverage` has not scored it; `c_apply_six_in_flight` is listed as missed in the large build | `make test COVERAGE=1`, `make coverage` |
+| Formal proofs | the four invariants at 4 slopes by 8 intercepts | voted register corrects one upset copy in a cycle, unbounded (widths 1, 8, 13); one whole frame per crossing slot with its crossing's segment count and the alignment slots after reset and resync, unbounded by 4-induction (small build); no bank that a live crossing uses is written or copied into, and every crossing and frame header keeps the bank and epoch of its start, with applies, refused applies, resyncs and resets arriving freely, unbounded by 4-induction (4 layers, 4 slopes); every Hough cell read and written equals the accepted votes of its crossing, from reset with resyncs arriving freely and closes paced by the crossing schedule, unbounded by 5-induction for each of 4 lanes (8 bins), including saturation, forwarding at distances one and two and the sweep before a tag returns, every cover reached within 75 cycles; 485 s with `JOBS=2` on a loaded machine (555 s of CPU) | `make formal` |
+| Synthesis, large build (RTL at the start of this revision's work, before the drain close, the fitter's closed flag, the counter-event module and the reduced-size fixes) | 360 MHz on ASAP7 | 1,104,791 cells, 118,470 flops, 136 macros, worst setup slack +759 ps at the slow corner before placement, 0 of 128,720 endpoints failing; the worst endpoints are in the configuration unit's register read (41 to 44 logic levels); 2 h 10 min of Yosys on a loaded machine | `make synth` |
+| Synthesis, small build | 360 MHz on ASAP7 | not run on this revision: a run was started and stopped after an hour of Yosys to free the machine | `make synth-small` |
+| Synthesis, reduced build (before the offset check-bit and counter-index fixes) | flow input for the gate-level test | 218,243 cells, 32,272 flops after flattening, 1,745 s; not timed | `make pnr-synth` |
+| Layout, unit by unit at the reduced sizes | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 360 MHz, with minimum and maximum delays on every port | see the table below: 5 of 13 units pass, 8 units have no finished layout | `make pnr` |
+| Gate-level reset, reduced build (netlist before the strip-mask address fix) | synthesized netlist, started from X in Icarus, leaves reset with every control output known | `s_hit_ready`, `m_link_data`, `i2c_sda_oe` and `cal_pulse` known in all 2,000 cycles after 8 cycles of reset | `make gl-reset` |
+| Gate-level top-level test, reduced build (netlist before the offset check-bit and counter-index fixes) | synthesized netlist passes one top-level test against the reference model | 39,453 crossings (15,045 with traffic), all 39,375 data frames equal to the model and to the RTL run, 122 s of simulation; fails on one register read, of `PAIRS_AT_LAST_STRIP`, which returned `LATE_HITS` in every build until the counter-index fix (see known issues); the netlist has not been synthesized again since | `make gl-test` |
+| Same test on the RTL | as above | 39,453 crossings (15,045 with traffic), 39,375 data frames compared, 50 register reads and 15 counters compared, all equal to the model, 5 s of simulation | `make gl-test-rtl` |
+
+Layout of each unit at the reduced sizes (`make pnr`, slacks in ps after
+routing, no unrouted net in any finished row):
+
+| Unit | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| timer | 2,446 | 401.5 | 998 | 24 | 1,358 | 36 | 0 | pass |
+| watchdog | 705 | 94.7 | 385 | 29 | 478 | 41 | 0 | pass |
+| fast-command decoder | 926 | 136.9 | 258 | 26 | 418 | 43 | 0 | pass |
+| I2C target | 1,564 | 249.6 | 1,311 | 25 | 1,498 | 35 | 0 | pass |
+| merge | 1,907 | 274.3 | 5 | 25 | 303 | 36 | 0 | pass |
+| voter | 46,125 | | +293 after clock tree | | | | | stopped in global routing |
+| configuration unit | | | | | | | | not laid out |
+| counters | 7,861 | | +960 after global routing | | | | 944 after the first detailed-routing pass | stopped in detailed routing |
+| framer | | | | | | | | stopped before routing |
+| fitter, hit buffer, collector, intake port | | | | | | | | not laid out |
+
 The loss and efficiency measures are defined in `doc/verification.rst`.
-Because `make loss` stops at the failed simulation of the small build, the
-reference model's figures for that run (late hits, frames and fit) were
-taken by running `dv/model/msf_check.py` on its run log.
 
 ## Known issues
 
@@ -165,94 +188,123 @@ or a weakness found so far. Tests that fail are listed in
 `TOP_KNOWN_FAILING` in `dv/tb/top.mk` and run by `make test-known`, which
 reports them without failing. Nothing here fails CI.
 
-- Two cover points of the test plan are reached by no test, so `make
-  coverage` reports them as known missed (`dv/coverage/known_missed.tsv`)
-  instead of failing: `c_apply_six_in_flight` (an apply while clusters of all
-  six older crossings are still being voted) and `c_hitbuf_overflow` (a
-  cluster beyond the hit buffer's slots of one layer in one crossing).
-- `make loss` (both builds, seeds 1 and 2) and `make loss-occupancy` (small
-  build, seed 1, means 6 to 9 in steps of 0.5) have not been run to the end
-  with strip pairs on the ports, so the loss rows of Results still give the
-  runs with one strip per transfer, and the limit below is not yet known to
-  be gone.
-- `large:same_cell:1` and `large:epoch_rewrite:1`, which passed before this
-  revision, now fail their model checks and are listed in
-  `TOP_KNOWN_FAILING`. In each, every frame matches the reference model, but
-  `FORCED_CLOSES` reads 1 where the model expects 0: one crossing is closed
-  at its vote deadline instead of by its markers, with no queue drop (the
-  count moves in crossing 857 of `same_cell` and in crossing 522 of the
-  32,000 crossings of `epoch_rewrite`). The revision brought three changes
-  that can move a close marker: the intake writes its entries through a
-  registered write stage, so a marker reaches its queue at cycle 68 instead
-  of 67; the front end sends pairs, so clusters arrive sooner; and the merge
-  reads `init_busy` and the resync from its own voted copies. Which of them
-  leaves the crossing's last marker past cycle 90 has not been traced. This
-  is a regression of tests that passed, not a loss of data, and it is the
-  first item to settle.
-- The `pairs` test (`TOP_KNOWN_FAILING`) fails in the small build on its own
-  DR-27 check, which requires `s_hit_ready` to fall during a burst of
-  back-to-back pairs at cluster width 1 while the other port holds a marker
-  at its head. With the burst of the test (12 pairs behind the held marker)
-  ready never falls near crossings 130 and 160. Every frame of that run
-  matches the reference model (188 frames, `PAIRS_AT_LAST_STRIP` 21 as
-  predicted). With 16 pairs in an earlier run ready fell, but crossing k + 2
-  was then force-closed with two queue drops, because a marker written
-  behind a queue filled to the ready margin (28 of 32 entries) cannot reach
-  the merge before the vote deadline. Whether the burst or the margin must
-  change is not settled. The large build's `pairs` run was not run.
-- Bandwidth limit of the small build with one strip per transfer: its two
-  ports carry four layers and cannot carry every strip within its window at
-  Poisson mean 6, so `make loss` failed for the small build. Over 100,000 crossings the front-end
-  model, sending in deadline order and free to move a cluster's release
-  anywhere inside its window, could not deliver 8 of 1,197,800 strips (6
-  clusters) in time. Each of those clusters fails a bound that no sending
-  order meets, because more strips were due by its deadline than the port
-  had cycles after the start of their crossings. The block dropped exactly
-  those 8 as late hits, as the reference model predicts, and lost nothing
-  else. With seed 1 the small build loses no hit over 100,000 crossings at
-  means 5 and 5.25 (`make loss-occupancy`), and it loses 13 strips at mean
-  5.5 (`make loss-occupancy LOSS_MEANS=5.5`), in 7 clusters that each fail
-  the same bound.
-  Each mean draws its own traffic, so the limit was found for that seed
-  only.
-- Synthesis (`make synth`, 1 hour 21 minutes of Yosys) last finished on
-  the RTL before every unit counted its corrected registers, the collector
-  voted its close, bank, crossing and overflow registers, the voter began to
-  repeat a dropped sweep and `ECC_UNCORRECTABLE` counted every scrub read.
-  Those changes, and the strip-pair intake, the even-strip and odd-strip mask
-  tables, the split configuration unit, the voted fan-out copies and the
-  two-cycle table write, are not timed. No build has been placed or routed,
-  so wire delay is not in the figures.
-- `rtl/msf_top.v` (700 lines of logic, mostly instances and wiring) and
-  `rtl/msf_fitter.v` (637) are past the house limit of about 600 lines of
-  logic per file. The configuration unit's files are all below it.
-- The voted copies that carry `init_busy` and the resync to each unit and to
-  each group of eight voter and collector lanes have not been synthesized,
-  so their effect on the worst paths (`init_busy` to the voter's visit
-  address, the resync to every unit) was judged by reading the RTL only. The
-  timer, the intake ports, the configuration unit and the I2C target still
-  read the central `init_busy` and `resync_load`. The merge's cluster valid
-  bit, the offsets and the voter's open tags still reach every voter lane
-  from one register each.
-- `make pnr` fails at its size check. The whole `msf_top` at the reduced
-  sizes of `syn/msf_reduced.f`, the smallest that the RTL elaborates,
-  synthesizes to 211,841 cells, about five times the flow's practical
-  40,000. The configuration unit (49,264 cells, 23,359 of them in the
-  coefficient table held in flops), the voter (46,051), the fitter (37,371)
-  and the hit buffer (29,016) hardly shrink with the build parameters. No
-  routing, DRC or slack at WC and BC has been measured, and no failing path
-  of a layout is known. A layout below the limit would have to be made unit
-  by unit, which `make pnr` does not do.
-- The gate-level top-level test has not been built. `dv/tb/tb_top.sv` loads
-  the tables and voted registers by hierarchical deposit, reads the
-  counters from inside `msf_top`, forces configuration signals and binds
-  `msf_top_checker` to an internal signal, and `msf_upset` reaches into
-  every unit, none of which exists in a flat netlist. Below the small
-  build's sizes `msf_framer` also lays out the 16-bit frame with its fields
-  shifted down by the width that the narrower segments free, so word 0
-  does not carry the header bit and the receiver model rejects every data
-  frame of the reduced build. Verilator `-Wall` flags the same assignment
-  (`WIDTHEXPAND` in `msf_framer.v`) at these sizes.
+- `large:pairs:1` fails (`TOP_KNOWN_FAILING`, never passed): 3 forced
+  closes (crossings 117, 121 and 122) and 4 queue drops, so 3 frames differ
+  from the reference model. Those crossings carry cluster-width-1 traffic
+  after the apply of crossing 110 together with background tracks. A trace
+  found no lost vote cycle: the merge grants a cluster in every cycle from
+  crossing 117 to 133, so this is the overload described below, which the
+  reference model does not predict. The small run passes.
+- `large:epoch_in_flight:1` fails (`TOP_KNOWN_FAILING`, never passed): 7
+  forced closes and 42 queue drops where the model expects none, and one
+  candidate overflow fewer than the model. The small run passes. It was not
+  traced. Like `pairs`, it sends bursts of cluster-width-1 traffic after an
+  apply, which fits the overload described below.
+- In the large build a cluster sent late on a port, queued behind more than
+  about five entries while every port is busy, is dropped at its vote
+  deadline even when the total load is below one cluster per cycle, because
+  the merge serves the port queues round robin and not by deadline. A trace
+  of `large:pairs:1` showed every cycle from crossing 117 to 133 granted,
+  about 156 clusters in 168 vote cycles, and the last cluster of crossing
+  117 (sent six crossings late) written behind 17 entries of later
+  crossings. `doc/design.rst` (Close budget) counts such traffic as overload,
+  but `doc/interface.rst` (Queue overflow) promises only no drop at the loss
+  target's occupancy and does not state that limit.
+- `c_apply_six_in_flight` is reached in the small build only, so
+  `dv/coverage/known_missed.tsv` lists it for the large build, where
+  `epoch_in_flight` is in `TOP_KNOWN_FAILING` (see above).
+  The requirement's sequence (an apply with six crossings in flight, then a
+  second apply refused before the drain completes) has no single cover
+  point; `epoch_in_flight` makes both, and the points count them apart.
+  `c_fcmd_corrected` and `c_fcmd_double_dropped` are single points, not one
+  per command, the only datapath-correction point is the voter's offset
+  read, and `c_apply_refused_drain` does not look at the `STATUS` flag.
+- `make loss` fails in the small build on the run's own check that no
+  port's ready is ever held low: each seed holds one port for one cycle in
+  100,000 crossings. No hit is lost, nothing is dropped or force-closed and
+  every frame matches the model. The ready limit is 20 owed entries since
+  the drain close (below). `make loss-occupancy` was not run with pairs.
+  The large build passes seed 1, and its seed 2 has not finished.
+- The ready limit of a port is 20 owed entries since the merge closes a
+  crossing on the ports' drain reports (DR-29 in `doc/design_review.rst`).
+  `doc/design.rst` gives the close budget: 20 pop cycles from cycle 68 to
+  87, which at the ready limit does not cover every port busy at once and
+  is three pops short for one port served alone. The flood test therefore
+  floods every port, because one flooded port no longer forces a close.
+- The merge's unit layout passes with 5 ps of setup slack at WC (`make pnr
+  PNR_UNIT=merge`), on a path from `head_entry` through the entry parity and
+  the round-robin grant to `head_pop`, which runs from an input straight to
+  an output and so gets the 20% of the period that the two port budgets
+  leave. Its earlier failing path from `seq` was removed by registering the
+  forced-close decision a phase early. The merge's per-cycle vote count is
+  3 bits for 8 voted registers, so eight corrections in one cycle would
+  read as 0.
+- Unit layouts not finished: the configuration unit elaborates at 64
+  strips since the strip-mask address change but has not been laid out, the
+  voter reached clock-tree synthesis (+293 ps at WC) and was stopped in
+  global routing on a swapping machine, the counters were stopped in
+  detailed routing (944 violations after its first iteration), the framer
+  was stopped before routing, and the fitter, hit buffer, collector and
+  intake port were not started. The unit port
+  budgets overlap by 20% of the period, so only whole-top synthesis times
+  the paths between units. The glue in `msf_top` is in no unit layout, and
+  the intake port is laid out once, as port 0.
+- `make synth` ran on the RTL at the start of this revision's work, with the
+  SDC before the per-unit port budgets. The drain close of the merge, the
+  fitter's closed flag, the counter-event module and the reduced-size fixes
+  are not timed. Its worst endpoints are the configuration unit's register
+  read (+759 ps, 41 to 44 levels). The voter's worst path starts at one
+  merge output bit whose voting gate drives all 64 lanes (688 ps before
+  placement, +1,078 ps slack), which is not yet copied per lane group.
+- The reduced build's `make pnr-synth` netlist and its `make gl-reset` run
+  predate three fixes at that size: the strip-mask address of a 64-strip
+  layer, the offset decoder's single error in a check bit past the last data
+  position, which it took as a double error, and the counter index (below).
+  `make gl-test-rtl` passes on this revision's RTL, `make gl-test` has not
+  been run on a new netlist.
+- A read of `PAIRS_AT_LAST_STRIP` (0x8140) returned `LATE_HITS` in every
+  build, because the configuration unit decoded five bits of the counter
+  index. The port-only gate-level test found it, the index is six bits now,
+  and the configuration unit test reads every counter.
+- With every strip its own cluster and bursts of up to 32 clusters in one
+  crossing, the large build force-closes crossings and drops clusters (505
+  forced closes and 895 drops in 15,045 crossings of a port-only probe of
+  `make gl-test-rtl` with large-build sizes). That traffic is far burstier
+  than the Poisson traffic of the loss target.
+- `make gl-test` runs the netlist in Verilator from the Liberty functions
+  of the cells, with two-state logic, so it checks function only, and
+  `make gl-reset` covers unknown values.
+- `dv/tb/msf_config_gen.py` has no reduced-build values for the `orbit`
+  and `calibration` tests, and the reduced build's `random` and `upsets`
+  runs find 87.9% and 89.8% of their tracks (not a target of that build).
+- `VOTE_MISMATCHES` is incremented from an unvoted register
+  (`u_counter_events.vote_total_reg`), so an upset there gives one wrong
+  increment.
+- The fitter counts a crossing as closed when `closed_through` is 0 to 11
+  crossings past it, so a merge stalled for more than 244 crossings with the
+  watchdog off would bring back empty fit results (frames are unchanged).
+- The Hough cell proof assumes that every crossing closes by its vote
+  deadline, fixes the offsets and injects no upsets. A merge that stops
+  closing for more than about 110 crossings, followed by a resync, is
+  outside it and could expose a stale cell (found by reasoning, not run). Of
+  its planted faults only a count wrap was searched to a counterexample
+  (step 19), and the others fail the induction only. The framer proof
+  compares the CRC word with a second copy of the design's CRC unit. The
+  epoch proof leaves out the units that read the tables, which the epoch
+  checker covers in simulation, and the scrub write-backs.
+- The init_busy and resync copies of the merge, watchdog and framer (two
+  voted copies each) and of the fast-command decoder, hit buffer, collector
+  and fitter (one) are written out in each unit rather than in one shared
+  module. The timer, intake ports, configuration unit and I2C target read
+  the central registers, which are not among the worst paths of `make
+  synth`.
+- The whole `.ci/run` was not timed on this revision. Its steps were run
+  in two fresh clones at once, with other builds beside them, on the 8-core
+  machine: lint 91 s and elab 48 s with 4 jobs, `make formal` 264 s with
+  `JOBS=3`, `make mutants` 2,406 s with `JOBS=6` (47 killed, 5 proved
+  equivalent, 2 waived) while `make test COVERAGE=1` ran with 8 jobs beside
+  it. Planted-fault copies build a full testbench each, which makes
+  `make mutants` the longest step after the tests.
 - `make gl-reset` holds reset for 8 cycles and checks the outputs for 2,000
   cycles, which covers the table initialization and the first frames after
   it. It drives the hit, command and I2C inputs to fixed idle values, so it
@@ -307,19 +359,6 @@ reports them without failing. Nothing here fails CI.
   uncompared a read whose fetch window holds an epoch switch, a copy or a
   refused apply, and the `I2C_TIMEOUTS` and vote counters, which the
   testbench checks.
-- `watchdog_stall` makes its stall by clearing one fit result in the framer's
-  voted entry-valid register (all three copies) after the result arrives and
-  before its frame is built. The three `watchdog_close` tests make a crossing
-  without a close by forcing the merge's close decision low, and run with the
-  merge checker's deadline assertion turned off (`+merge_deadline_off`), so
-  those runs do not check the deadline of any crossing.
-- `watchdog_close_slot` fails in both builds (`TOP_KNOWN_FAILING`). With
-  `WATCHDOG` at 8 and every close held back from crossing 150, the frame of
-  150 leaves in crossing 164 without a fit result, so the slot check in phase
-  0 of 165 must find a stall and a watchdog resync must act at 166. The block
-  makes no resync there (`WATCHDOG_RESYNCS` is 0 in crossing 167) and sends a
-  data frame in slot 166. The testbench then releases the held closes, and
-  the framer checker's `a_cand_window` fails on the late close of 150.
 - The model ends a hold of the closes at the next resync, whereas the
   testbench releases its force only in the crossing of the expected watchdog
   resync, so a command resync inside a hold would fail the model check. No
@@ -328,24 +367,8 @@ reports them without failing. Nothing here fails CI.
   limit, so sustained traffic above three clusters in four cycles for more
   than about 250 cycles loses vote capacity. Poisson mean 6 never reaches that
   limit, and the loss run fails on any such cycle.
-- In the merge a close marker at a port head costs that port one pop cycle, so
-  a single busy port loses about one cluster cycle per crossing.
 - A cluster dropped after its crossing's frame has left (possible only under
   sustained overload) is counted but flags no frame.
-- `make coverage` has not passed in full. One `.ci/run` in a fresh clone
-  built every testbench with coverage at `-O0` and ran every unit run and
-  every top-level run of the small build, but it stopped scheduling
-  large-build runs after `large:same_cell:1` failed (above), and the long
-  runs (`regs`, `reset_alone`, `reset_ports`, `epoch_partial`,
-  `epoch_rewrite`) ran ten times slower at `-O0` than at `-O1` and were
-  ended after 45 minutes. Over the 78 data files that were written, the RTL
-  measured 99.76% of lines (816 of 818) and 98.21% of branches (550 of 560)
-  in the large build and 98.75% of branches in the small build. Every cover
-  point of the test plan was hit in the small build except the two listed
-  above, and four more were not hit in the large build only because their
-  runs (`orbit_wrap`, `fcmd`, `resync`, `flood`) were never started. The
-  coverage testbenches now build at `-O1`; that build and the whole
-  `.ci/run` with it have not been timed.
 - The flood case of the merge unit test (seed 1, large build) failed in its
   coverage build because the testbench expected clusters of the force-closed
   crossing to be dropped on the flooded port alone. The interface
@@ -358,34 +381,15 @@ reports them without failing. Nothing here fails CI.
   merge was not changed.
 - Verilator counts lines on procedural statements only, so a continuous
   assignment is measured by the branches of its conditional operators alone.
-- The formal proof of the Hough cells is bounded (16 cycles from reset, one
-  lane a task, and 5 cycles from a free state) and does not reach a cell's
-  tag lifetime of 128 crossings, because neither the tag width nor the sweep
-  period is a parameter of the RTL, and an unbounded proof would need a close
-  stream paced by the crossing schedule. It runs without resync and with
-  fixed offsets. The framer proof compares the CRC word with a second copy of
-  the design's CRC unit. The epoch proof leaves out the units that read the
-  tables, which the epoch checker covers in simulation, and the scrub
-  write-backs. The planted faults of the epoch proof were searched to a
-  counterexample only on copies with initialization shortened to 4 crossings,
-  and the short drain failed a helper invariant there, not the bank-write
-  check itself.
 - The framer's word select reads past the nine frame words for phase values 9
   to 15, which the timer never produces. The formal runs replace the X that
   this gives with a free value.
 - The large build holds 117,050 flops (`make synth`, table in `doc/design.rst`),
   against the architecture's estimate of 52,000 for the flop arrays, which
   make up about 54,000 of them.
-- The whole `.ci/run` has not been timed on this revision, and it is
-  expected past its 60-minute aim (its limit is 120 minutes). Measured here
-  on a machine shared with other builds: `make mutants` 1,951 s with
-  `JOBS=6`, `make mutants-prove` 145 s, `make formal` 150 s, lint 41 s. The
-  coverage testbenches build at `-O1`, where one C++ file of the top-level
-  testbench takes about 20 minutes to compile, and the longest top-level
-  run (`regs`) takes several minutes after that.
-- The Hough cell checker and the epoch assertions, bound in every top-level
-  testbench, have run in every top-level run of `make test` of this RTL,
-  all passing apart from the known failing runs above, but not in one
-  `make test`: the small-build runs and part of the large-build runs came
-  from the stopped `.ci/run` (coverage build at `-O0`), and the other
-  large-build runs, `random` and `epoch_rewrite` from a plain build.
+- `watchdog_stall` makes its stall by clearing one fit result in the framer's
+  voted entry-valid register (all three copies) after the result arrives and
+  before its frame is built. The three `watchdog_close` tests make a crossing
+  without a close by forcing the merge's close decision low, and run with
+  `+merge_deadline_held=150`, which waives the merge checker's deadline
+  assertion only while crossing 150 is the oldest open crossing.
