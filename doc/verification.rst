@@ -905,11 +905,21 @@ output and the configuration's crossing tables.
 Results
 ~~~~~~~
 
-The target has not been scored on this revision. ``make test COVERAGE=1``
-was started in a fresh clone beside the other steps of ``.ci/run`` and had
-not finished when this revision was written. The last full scoring (78 data
-files, before the large-build runs were added) gave 99.76% of lines in both
-builds and 98.21% (large) and 98.75% (small) of branches.
+``make test COVERAGE=1`` and ``make coverage`` on this revision, in a fresh
+clone, gave:
+
+==========  ====================  ====================
+Build       Lines                 Branches
+==========  ====================  ====================
+Large       839 of 841 (99.76%)   559 of 568 (98.42%)
+Small       839 of 841 (99.76%)   562 of 568 (98.94%)
+Reduced     711 of 841 (84.54%)   461 of 568 (81.16%)
+All         839 of 841 (99.76%)   563 of 568 (99.12%)
+==========  ====================  ====================
+
+The reduced build runs only ``random`` and ``upsets`` and has no limit.
+Every cover point of the table above was hit in both builds except
+``c_apply_six_in_flight`` in the large build.
 
 ``c_apply_six_in_flight`` is hit by ``epoch_in_flight``, which passes in the
 small build and fails its model check in the large build, so the point is
@@ -936,7 +946,9 @@ keep ``-O1`` (``SIM_OPT``). The largest generated function is now about
 6 minutes each at ``-O1`` on a loaded machine.
 
 The whole ``.ci/run`` was not timed on this revision. Its steps were run in
-two fresh clones at once on the 8-core machine, beside other builds:
+two fresh clones at once on the 8-core machine, beside other builds, so each
+time is longer than the step takes alone and the sum is no estimate of a
+sequential run:
 
 ======================  ====================  ===========
 Step                    Jobs                  Time
@@ -945,8 +957,10 @@ Step                    Jobs                  Time
 ``make elab``           4                     48 s
 ``make formal``         ``JOBS=3``            264 s
 ``make mutants``        ``JOBS=6``            2,406 s
-``make test             8                     not finished
+``make test             8                     3,419 s
 COVERAGE=1``
+``make coverage``       1                     11 s
+``make mutants-prove``  1                     310 s
 ======================  ====================  ===========
 
 Formal
