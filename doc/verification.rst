@@ -950,18 +950,17 @@ two fresh clones at once on the 8-core machine, beside other builds, so each
 time is longer than the step takes alone and the sum is no estimate of a
 sequential run:
 
-======================  ====================  ===========
-Step                    Jobs                  Time
-======================  ====================  ===========
-``make lint``           4                     91 s
-``make elab``           4                     48 s
-``make formal``         ``JOBS=3``            264 s
-``make mutants``        ``JOBS=6``            2,406 s
-``make test             8                     3,419 s
-COVERAGE=1``
-``make coverage``       1                     11 s
-``make mutants-prove``  1                     310 s
-======================  ====================  ===========
+==============================  ==========  ========
+Step                            Jobs        Time
+==============================  ==========  ========
+``make lint``                   4           91 s
+``make elab``                   4           48 s
+``make formal``                 ``JOBS=3``  264 s
+``make mutants``                ``JOBS=6``  2,406 s
+``make mutants-prove``          1           310 s
+``make test COVERAGE=1``        8           3,419 s
+``make coverage``               1           11 s
+==============================  ==========  ========
 
 Formal
 ------
