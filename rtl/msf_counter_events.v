@@ -35,7 +35,7 @@ module msf_counter_events #(
     input                                          i2c_timeout_valid,
     input  [               `MSF_VOTES_TIMER_W-1:0] timer_vote_mismatch,
     input  [    NUM_PORTS*`MSF_VOTES_INTAKE_W-1:0] intake_mismatch,
-    input  [                   `MSF_CNT_INC_W-1:0] merge_mismatch,
+    input  [               `MSF_VOTES_MERGE_W-1:0] merge_mismatch,
     input  [                  `MSF_CNT_STEP_W-1:0] voter_mismatch,
     input  [              `MSF_VOTES_HITBUF_W-1:0] hitbuf_mismatch,
     input  [           `MSF_VOTES_COLLECTOR_W-1:0] collector_mismatch,
@@ -53,6 +53,7 @@ module msf_counter_events #(
   localparam STEP_W = `MSF_CNT_STEP_W;
   localparam TIMER_VOTES_W = `MSF_VOTES_TIMER_W;
   localparam INTAKE_VOTES_W = `MSF_VOTES_INTAKE_W;
+  localparam MERGE_VOTES_W = `MSF_VOTES_MERGE_W;
   localparam HITBUF_VOTES_W = `MSF_VOTES_HITBUF_W;
   localparam COLLECTOR_VOTES_W = `MSF_VOTES_COLLECTOR_W;
   localparam FITTER_VOTES_W = `MSF_VOTES_FITTER_W;
@@ -166,9 +167,9 @@ module msf_counter_events #(
     {(STEP_W - TIMER_VOTES_W) {1'b0}}, timer_vote_mismatch
   };
   assign vote_inc[(`MSF_CNT_VOTES_INTAKE-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = intake_votes;
-  assign vote_inc[(`MSF_CNT_VOTES_MERGE-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = widen(
-      merge_mismatch
-  );
+  assign vote_inc[(`MSF_CNT_VOTES_MERGE-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = {
+    {(STEP_W - MERGE_VOTES_W) {1'b0}}, merge_mismatch
+  };
   assign vote_inc[(`MSF_CNT_VOTES_VOTER-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = voter_mismatch +
       {{(STEP_W - HITBUF_VOTES_W) {1'b0}}, hitbuf_mismatch};
   assign vote_inc[(`MSF_CNT_VOTES_COLLECTOR-`MSF_CNT_VOTES_TIMER)*STEP_W+:STEP_W] = {

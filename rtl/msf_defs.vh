@@ -45,6 +45,14 @@
 `define MSF_TRACK_SLOTS 16
 `define MSF_TRACK_W 4
 
+// Queue entry fields above the centroid, by centroid width
+`define MSF_ENTRY_W(cent_w) ((cent_w) + 12)
+`define MSF_ENTRY_LAYER_BIT(cent_w) (cent_w)
+`define MSF_ENTRY_BANK_BIT(cent_w) ((cent_w) + 1)
+`define MSF_ENTRY_SEQ_LSB(cent_w) ((cent_w) + 2)
+`define MSF_ENTRY_MARKER_BIT(cent_w) ((cent_w) + 2 + `MSF_SEQ_W)
+`define MSF_ENTRY_PARITY_BIT(cent_w) ((cent_w) + 3 + `MSF_SEQ_W)
+
 // Configuration fields
 `define MSF_CFG4_W 4
 `define MSF_ROAD_W 8
@@ -128,6 +136,7 @@
 // Corrected-register counts of the units, each wide enough for its voted registers
 `define MSF_VOTES_TIMER_W 4
 `define MSF_VOTES_INTAKE_W 4
+`define MSF_VOTES_MERGE_W 4
 `define MSF_VOTES_COLLECTOR_W 5
 `define MSF_VOTES_FITTER_W 2
 `define MSF_VOTES_FRAMER_W 3

@@ -28,8 +28,8 @@ module msf_drain_track #(
   localparam integer TRACK_REUSE_XINGS = TRACK_SLOTS / 2;
   localparam [TRACK_W-1:0] TRACK_REUSE = TRACK_REUSE_XINGS[TRACK_W-1:0];
   localparam STATE_W = TRACK_SLOTS * (2 + PTR_W);
-  localparam ENTRY_SEQ_LSB = CENT_W + 2;
-  localparam ENTRY_MARKER_BIT = CENT_W + 10;
+  localparam ENTRY_SEQ_LSB = `MSF_ENTRY_SEQ_LSB(CENT_W);
+  localparam ENTRY_MARKER_BIT = `MSF_ENTRY_MARKER_BIT(CENT_W);
 
   wire    [      TRACK_SLOTS-1:0] marked_reg;
   wire    [      TRACK_SLOTS-1:0] held_reg;

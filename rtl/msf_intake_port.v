@@ -10,7 +10,7 @@ module msf_intake_port #(
     parameter LAYER_W = $clog2(NUM_LAYERS),
     parameter STRIP_W = $clog2(NUM_STRIPS),
     parameter CENT_W = STRIP_W + 3,
-    parameter ENTRY_W = CENT_W + 12
+    parameter ENTRY_W = `MSF_ENTRY_W(CENT_W)
 ) (
     input                                          clk,
     input                                          rst,
@@ -39,7 +39,7 @@ module msf_intake_port #(
     output                                         head_valid,
     output [                          ENTRY_W-1:0] head_entry,
     input                                          head_pop,
-    output [                  `MSF_TRACK_SLOTS-1:0] marker_drained,
+    output [                 `MSF_TRACK_SLOTS-1:0] marker_drained,
     output                                         late_valid,
     output                                         late_pair,
     output [                       `MSF_SEQ_W-1:0] late_seq,
@@ -211,7 +211,13 @@ module msf_intake_port #(
     input layer_bit;
     input [CENT_W-1:0] centroid;
     begin
-      make_entry = {^{marker, entry_seq, bank}, marker, entry_seq, bank, layer_bit, centroid};
+      make_entry = {ENTRY_W{1'b0}};
+      make_entry[CENT_W-1:0] = centroid;
+      make_entry[`MSF_ENTRY_LAYER_BIT(CENT_W)] = layer_bit;
+      make_entry[`MSF_ENTRY_BANK_BIT(CENT_W)] = bank;
+      make_entry[`MSF_ENTRY_SEQ_LSB(CENT_W)+:SEQ_W] = entry_seq;
+      make_entry[`MSF_ENTRY_MARKER_BIT(CENT_W)] = marker;
+      make_entry[`MSF_ENTRY_PARITY_BIT(CENT_W)] = ^{marker, entry_seq, bank};
     end
   endfunction
 
@@ -621,18 +627,18 @@ module msf_intake_port #(
       .WRITES (QUEUE_WRITES),
       .COUNT_W(SLOT_COUNT_W)
   ) u_queue (
-      .clk     (clk),
-      .rst     (rst),
-      .flush   (resync_load),
-      .wr_count(write_count_reg),
-      .wr_data (write_entry_reg),
-      .rd_valid(head_valid),
-      .rd_data (head_entry),
-      .rd_pop  (head_pop),
-      .level   (queue_level),
+      .clk          (clk),
+      .rst          (rst),
+      .flush        (resync_load),
+      .wr_count     (write_count_reg),
+      .wr_data      (write_entry_reg),
+      .rd_valid     (head_valid),
+      .rd_data      (head_entry),
+      .rd_pop       (head_pop),
+      .level        (queue_level),
       .write_pointer(queue_write_pointer),
-      .read_pointer(queue_read_pointer),
-      .mismatch(queue_mismatch)
+      .read_pointer (queue_read_pointer),
+      .mismatch     (queue_mismatch)
   );
 
   // Track the last cluster of each crossing

@@ -10,33 +10,33 @@ module msf_merge #(
     parameter PORT_W = $clog2(NUM_PORTS),
     parameter STRIP_W = $clog2(NUM_STRIPS),
     parameter CENT_W = STRIP_W + 3,
-    parameter ENTRY_W = CENT_W + 12
+    parameter ENTRY_W = `MSF_ENTRY_W(CENT_W)
 ) (
-    input                          clk,
-    input                          rst,
-    input                          resync_load_early,
-    input  [        NUM_PORTS-1:0] head_valid,
-    input  [NUM_PORTS*ENTRY_W-1:0] head_entry,
-    output [        NUM_PORTS-1:0] head_pop,
+    input                                   clk,
+    input                                   rst,
+    input                                   resync_load_early,
+    input  [                 NUM_PORTS-1:0] head_valid,
+    input  [         NUM_PORTS*ENTRY_W-1:0] head_entry,
+    output [                 NUM_PORTS-1:0] head_pop,
     input  [NUM_PORTS*`MSF_TRACK_SLOTS-1:0] marker_drained,
-    input  [     `MSF_PHASE_W-1:0] phase,
-    input  [       `MSF_SEQ_W-1:0] seq,
-    input  [       `MSF_SEQ_W-1:0] first_live,
-    input                          init_busy_early,
-    input                          vote_stall,
-    output                         m_clu_valid,
-    output [       `MSF_SEQ_W-1:0] m_clu_seq,
-    output                         m_clu_bank,
-    output [          LAYER_W-1:0] m_clu_layer,
-    output [           CENT_W-1:0] m_clu_centroid,
-    output                         m_close_valid,
-    output [       `MSF_SEQ_W-1:0] m_close_seq,
-    output [       `MSF_SEQ_W-1:0] closed_through,
-    output                         queue_drop_valid,
-    output [       `MSF_SEQ_W-1:0] queue_drop_seq,
-    output                         forced_close_valid,
-    output [   `MSF_CNT_INC_W-1:0] parity_drop_count,
-    output [   `MSF_CNT_INC_W-1:0] vote_mismatch_count
+    input  [              `MSF_PHASE_W-1:0] phase,
+    input  [                `MSF_SEQ_W-1:0] seq,
+    input  [                `MSF_SEQ_W-1:0] first_live,
+    input                                   init_busy_early,
+    input                                   vote_stall,
+    output                                  m_clu_valid,
+    output [                `MSF_SEQ_W-1:0] m_clu_seq,
+    output                                  m_clu_bank,
+    output [                   LAYER_W-1:0] m_clu_layer,
+    output [                    CENT_W-1:0] m_clu_centroid,
+    output                                  m_close_valid,
+    output [                `MSF_SEQ_W-1:0] m_close_seq,
+    output [                `MSF_SEQ_W-1:0] closed_through,
+    output                                  queue_drop_valid,
+    output [                `MSF_SEQ_W-1:0] queue_drop_seq,
+    output                                  forced_close_valid,
+    output [            `MSF_CNT_INC_W-1:0] parity_drop_count,
+    output [        `MSF_VOTES_MERGE_W-1:0] vote_mismatch_count
 );
 
   localparam SEQ_W = `MSF_SEQ_W;
@@ -46,15 +46,16 @@ module msf_merge #(
   localparam [SEQ_W-1:0] INIT_CLOSED = `MSF_INIT_XINGS - 1;
   localparam INC_W = `MSF_CNT_INC_W;
   localparam NUM_VOTED = 8;
+  localparam VOTES_W = `MSF_VOTES_MERGE_W;
   localparam TRACK_SLOTS = `MSF_TRACK_SLOTS;
   localparam TRACK_W = `MSF_TRACK_W;
 
   // Entry fields
-  localparam LAYER_BIT = CENT_W;
-  localparam BANK_BIT = CENT_W + 1;
-  localparam SEQ_LSB = CENT_W + 2;
-  localparam MARKER_BIT = CENT_W + 10;
-  localparam PARITY_BIT = CENT_W + 11;
+  localparam LAYER_BIT = `MSF_ENTRY_LAYER_BIT(CENT_W);
+  localparam BANK_BIT = `MSF_ENTRY_BANK_BIT(CENT_W);
+  localparam SEQ_LSB = `MSF_ENTRY_SEQ_LSB(CENT_W);
+  localparam MARKER_BIT = `MSF_ENTRY_MARKER_BIT(CENT_W);
+  localparam PARITY_BIT = `MSF_ENTRY_PARITY_BIT(CENT_W);
 
   // Close state
   wire    [          SEQ_W-1:0] closed_through_reg;
@@ -68,8 +69,8 @@ module msf_merge #(
   wire    [         PORT_W-1:0] drop_robin_reg;
   reg     [         PORT_W-1:0] drop_robin_next;
   wire    [      NUM_VOTED-1:0] mismatch;
-  reg     [          INC_W-1:0] vote_mismatch_count_reg;
-  wire    [          INC_W-1:0] mismatch_sum;
+  reg     [        VOTES_W-1:0] vote_mismatch_count_reg;
+  wire    [        VOTES_W-1:0] mismatch_sum;
   wire                          init_busy_reg;
   wire                          resync_load_reg;
   wire    [          SEQ_W-1:0] deadline_seq;
@@ -475,7 +476,7 @@ module msf_merge #(
   // Count the voted registers corrected in this cycle
   msf_count_ones #(
       .IN_W (NUM_VOTED),
-      .OUT_W(INC_W)
+      .OUT_W(VOTES_W)
   ) u_mismatch_count (
       .bits (mismatch),
       .count(mismatch_sum)
@@ -483,24 +484,24 @@ module msf_merge #(
 
   always @(posedge clk) begin
     if (rst) begin
-      vote_mismatch_count_reg <= {INC_W{1'b0}};
+      vote_mismatch_count_reg <= {VOTES_W{1'b0}};
     end else begin
       vote_mismatch_count_reg <= mismatch_sum;
     end
   end
 
-  assign m_clu_valid        = clu_valid_reg;
-  assign m_clu_seq          = clu_seq_reg;
-  assign m_clu_bank         = clu_bank_reg;
-  assign m_clu_layer        = clu_layer_reg;
-  assign m_clu_centroid     = clu_centroid_reg;
-  assign m_close_valid      = close_valid_reg;
-  assign m_close_seq        = close_seq_reg;
-  assign closed_through     = closed_through_reg;
-  assign queue_drop_valid   = queue_drop_valid_reg;
-  assign queue_drop_seq     = queue_drop_seq_reg;
-  assign forced_close_valid = forced_close_valid_reg;
-  assign parity_drop_count  = parity_drop_count_reg;
+  assign m_clu_valid         = clu_valid_reg;
+  assign m_clu_seq           = clu_seq_reg;
+  assign m_clu_bank          = clu_bank_reg;
+  assign m_clu_layer         = clu_layer_reg;
+  assign m_clu_centroid      = clu_centroid_reg;
+  assign m_close_valid       = close_valid_reg;
+  assign m_close_seq         = close_seq_reg;
+  assign closed_through      = closed_through_reg;
+  assign queue_drop_valid    = queue_drop_valid_reg;
+  assign queue_drop_seq      = queue_drop_seq_reg;
+  assign forced_close_valid  = forced_close_valid_reg;
+  assign parity_drop_count   = parity_drop_count_reg;
   assign vote_mismatch_count = vote_mismatch_count_reg;
 
 endmodule

@@ -40,7 +40,7 @@ module msf_top #(
   localparam FIT_INT_W = CENT_W + 2;
   localparam CHI2_W = (LINK_W == 32) ? 8 : 7;
   localparam SEG_W = SLOPE_W + BIN_W + NUM_LAYERS + `MSF_QUAL_W + CHI2_W + `MSF_FIT_SLOPE_W + FIT_INT_W;
-  localparam ENTRY_W = CENT_W + 12;
+  localparam ENTRY_W = `MSF_ENTRY_W(CENT_W);
   localparam SEQ_W = `MSF_SEQ_W;
   localparam CFG4_W = `MSF_CFG4_W;
   localparam OFFSETS_W = 2 * NUM_LAYERS * NUM_SLOPES * (OFFSET_W + `MSF_ECC_OFFSET_W);
@@ -112,7 +112,7 @@ module msf_top #(
   wire [NUM_PORTS-1:0] oow_pair;
   wire [NUM_PORTS-1:0] pair_last_valid;
   wire [NUM_PORTS*`MSF_VOTES_INTAKE_W-1:0] intake_mismatch;
-  wire [INC_W-1:0] merge_mismatch;
+  wire [`MSF_VOTES_MERGE_W-1:0] merge_mismatch;
   wire [STEP_W-1:0] voter_mismatch;
   wire [`MSF_VOTES_HITBUF_W-1:0] hitbuf_mismatch;
   wire [`MSF_VOTES_COLLECTOR_W-1:0] collector_mismatch;

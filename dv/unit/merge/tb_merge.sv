@@ -11,7 +11,7 @@ module tb_merge #(
   localparam LAYER_W = $clog2(NUM_LAYERS);
   localparam STRIP_W = $clog2(NUM_STRIPS);
   localparam CENT_W = STRIP_W + 3;
-  localparam ENTRY_W = CENT_W + 12;
+  localparam ENTRY_W = `MSF_ENTRY_W(CENT_W);
   localparam P = NUM_PORTS;
 
   // Schedule
@@ -28,11 +28,11 @@ module tb_merge #(
   localparam CYCLE_LIMIT = 100000;
 
   // Entry fields
-  localparam LAYER_BIT = CENT_W;
-  localparam BANK_BIT = CENT_W + 1;
-  localparam SEQ_LSB = CENT_W + 2;
-  localparam MARKER_BIT = CENT_W + 10;
-  localparam PARITY_BIT = CENT_W + 11;
+  localparam LAYER_BIT = `MSF_ENTRY_LAYER_BIT(CENT_W);
+  localparam BANK_BIT = `MSF_ENTRY_BANK_BIT(CENT_W);
+  localparam SEQ_LSB = `MSF_ENTRY_SEQ_LSB(CENT_W);
+  localparam MARKER_BIT = `MSF_ENTRY_MARKER_BIT(CENT_W);
+  localparam PARITY_BIT = `MSF_ENTRY_PARITY_BIT(CENT_W);
 
   // Voted output register of the merge
   localparam OUTPUT_W = 4 + 3 * 8 + 1 + LAYER_W + CENT_W + `MSF_CNT_INC_W;
@@ -84,7 +84,7 @@ module tb_merge #(
   wire [7:0] queue_drop_seq;
   wire forced_close_valid;
   wire [`MSF_CNT_INC_W-1:0] parity_drop_count;
-  wire [`MSF_CNT_INC_W-1:0] vote_mismatch_count;
+  wire [`MSF_VOTES_MERGE_W-1:0] vote_mismatch_count;
 
   always #5 clk = ~clk;
 
