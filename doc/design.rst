@@ -762,7 +762,7 @@ Signal                   Dir  W               Meaning
 ``forced_close_valid``   out  1
 ``parity_drop_count``    out  3               entries dropped on a parity error
 ``resync_load_early``    in   1               phase 7 of R - 1
-``vote_mismatch_count``  out  3               register, voted registers corrected, to
+``vote_mismatch_count``  out  4               register, voted registers corrected, to
                                               ``VOTES_MERGE``
 =======================  ===  ==============  ==========================================
 
