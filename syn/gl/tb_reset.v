@@ -27,6 +27,7 @@ module tb_reset #(
       .s_hit_ready(s_hit_ready),
       .s_hit_layer({NUM_PORTS{1'b0}}),
       .s_hit_strip({(NUM_PORTS * STRIP_W) {1'b0}}),
+      .s_hit_pair({NUM_PORTS{1'b0}}),
       .s_hit_bcid({(NUM_PORTS * 12) {1'b0}}),
       .s_hit_bcr({(NUM_PORTS * 3) {1'b0}}),
       .m_link_data(m_link_data),
