@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tb/msf_tb_pkg.sv
 dv/tb/msf_frontend.sv
 dv/tb/msf_receiver.sv

@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tb/msf_tb_pkg.sv
 dv/tb/msf_ecc_pkg.sv
 dv/tb/msf_upset.sv

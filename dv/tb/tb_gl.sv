@@ -22,8 +22,10 @@ module tb_gl #(
   localparam integer AddrLive = 'h4000;
   localparam integer AddrStatus = 'h8010;
   localparam integer AddrCounters = 'h8100;
-  localparam integer AddrPairsAtLastStrip = 'h8140;
   localparam integer CntPairsAtLastStrip = 32;
+
+  // I2C target address on the strap pins
+  localparam bit [6:0] I2cAddress = 7'h2A;
 
   // Fast command codes
   localparam integer CodeOrbit = 2;
@@ -51,131 +53,8 @@ module tb_gl #(
   localparam integer CoefScale = 28;
   localparam integer CoefBytes = 5;
 
-  // Clock and reset
-  reg clk = 1'b0;
-  reg rst = 1'b1;
-  reg [31:0] cycle_count = '0;
-
-  always #1389 clk = ~clk;
-
-  always @(posedge clk) begin
-    if (rst) cycle_count <= '0;
-    else cycle_count <= cycle_count + 1;
-  end
-
-  // Design ports
-  wire [NUM_PORTS-1:0] s_hit_valid;
-  wire [NUM_PORTS-1:0] s_hit_ready;
-  wire [NUM_PORTS-1:0] s_hit_layer;
-  wire [NUM_PORTS*STRIP_W-1:0] s_hit_strip;
-  wire [NUM_PORTS-1:0] s_hit_pair;
-  wire [NUM_PORTS*12-1:0] s_hit_bcid;
-  wire [NUM_PORTS*3-1:0] s_hit_bcr;
-  wire [LINK_W-1:0] m_link_data;
-  wire s_fcmd_valid;
-  wire [7:0] s_fcmd_data;
-  wire i2c_scl;
-  wire i2c_sda;
-  wire i2c_sda_oe;
-  wire cal_pulse;
-
-  // The netlist has its sizes fixed at synthesis and takes no parameters
-`ifdef MSF_GATES
-  msf_top dut (
-      .clk(clk),
-      .rst(rst),
-      .s_hit_valid(s_hit_valid),
-      .s_hit_ready(s_hit_ready),
-      .s_hit_layer(s_hit_layer),
-      .s_hit_strip(s_hit_strip),
-      .s_hit_pair(s_hit_pair),
-      .s_hit_bcid(s_hit_bcid),
-      .s_hit_bcr(s_hit_bcr),
-      .m_link_data(m_link_data),
-      .s_fcmd_valid(s_fcmd_valid),
-      .s_fcmd_data(s_fcmd_data),
-      .i2c_scl(i2c_scl),
-      .i2c_sda(i2c_sda),
-      .i2c_sda_oe(i2c_sda_oe),
-      .i2c_addr(7'h2A),
-      .cal_pulse(cal_pulse)
-  );
-`else
-  msf_top #(
-      .NUM_LAYERS(NUM_LAYERS),
-      .NUM_STRIPS(NUM_STRIPS),
-      .NUM_PORTS(NUM_PORTS),
-      .NUM_SLOPES(NUM_SLOPES),
-      .NUM_BINS(NUM_BINS),
-      .NUM_SEGMENTS(NUM_SEGMENTS),
-      .LINK_W(LINK_W),
-      .HB_SLOTS(HB_SLOTS)
-  ) dut (
-      .clk(clk),
-      .rst(rst),
-      .s_hit_valid(s_hit_valid),
-      .s_hit_ready(s_hit_ready),
-      .s_hit_layer(s_hit_layer),
-      .s_hit_strip(s_hit_strip),
-      .s_hit_pair(s_hit_pair),
-      .s_hit_bcid(s_hit_bcid),
-      .s_hit_bcr(s_hit_bcr),
-      .m_link_data(m_link_data),
-      .s_fcmd_valid(s_fcmd_valid),
-      .s_fcmd_data(s_fcmd_data),
-      .i2c_scl(i2c_scl),
-      .i2c_sda(i2c_sda),
-      .i2c_sda_oe(i2c_sda_oe),
-      .i2c_addr(7'h2A),
-      .cal_pulse(cal_pulse)
-  );
-`endif
-
-  msf_frontend #(
-      .NUM_LAYERS(NUM_LAYERS),
-      .NUM_PORTS(NUM_PORTS),
-      .STRIP_W(STRIP_W)
-  ) u_frontend (
-      .clk(clk),
-      .rst(rst),
-      .cycle_count(cycle_count),
-      .s_hit_valid(s_hit_valid),
-      .s_hit_ready(s_hit_ready),
-      .s_hit_layer(s_hit_layer),
-      .s_hit_strip(s_hit_strip),
-      .s_hit_pair(s_hit_pair),
-      .s_hit_bcid(s_hit_bcid),
-      .s_hit_bcr(s_hit_bcr)
-  );
-
-  msf_i2c_controller #(
-      .TARGET_ADDRESS(7'h2A)
-  ) u_i2c (
-      .clk(clk),
-      .rst(rst),
-      .cycle_count(cycle_count),
-      .scl(i2c_scl),
-      .sda(i2c_sda),
-      .sda_oe(i2c_sda_oe)
-  );
-
-  msf_fcmd_source u_fcmd (
-      .clk(clk),
-      .rst(rst),
-      .cycle_count(cycle_count),
-      .s_fcmd_valid(s_fcmd_valid),
-      .s_fcmd_data(s_fcmd_data)
-  );
-
-  msf_receiver #(
-      .LINK_W(LINK_W),
-      .NUM_SEGMENTS(NUM_SEGMENTS)
-  ) u_receiver (
-      .clk(clk),
-      .rst(rst),
-      .cycle_count(cycle_count),
-      .m_link_data(m_link_data)
-  );
+  // Clock, design and models
+  `include "msf_tb_bench.svh"
 
   typedef bit [7:0] byte_list_t[$];
 
@@ -195,26 +74,6 @@ module tb_gl #(
   int clusters_sent = 0;
   int tracks_sent = 0;
   int pulses_seen = 0;
-
-  function automatic int current_xing();
-    return int'(cycle_count) / XingCycles;
-  endfunction
-
-  task automatic wait_cycle(int target);
-    while (int'(cycle_count) < target) @(negedge clk);
-  endtask
-
-  task automatic wait_xing(int xing);
-    wait_cycle(XingCycles * xing - 1);
-  endtask
-
-  function automatic int random_range(int low, int high);
-    return low + int'($urandom % (high - low + 1));
-  endfunction
-
-  function automatic bit chance(int per_mille);
-    return ($urandom % 1000) < per_mille;
-  endfunction
 
   // Log every calibration pulse at the pin
   always @(posedge clk) begin
@@ -380,22 +239,25 @@ module tb_gl #(
     pin_write(AddrCoef + 16 * ((1 << NUM_LAYERS) - 1), data);
   endtask
 
-  // Read the counters and log them for the model
-  task automatic log_counters();
+  // Read a range of counters and log them for the model
+  task automatic log_counter_range(int first, int count);
     byte_list_t data;
     int value;
-    pin_read(AddrCounters, 2 * ReadCounters, data);
-    if (data.size() != 2 * ReadCounters) return;
-    for (int index = 0; index < ReadCounters; index++) begin
-      value = int'({data[2*index+1], data[2*index]});
+    pin_read(AddrCounters + 2 * first, 2 * count, data);
+    if (data.size() != 2 * count) return;
+    for (int index = first; index < first + count; index++) begin
+      value = int'({data[2*(index-first)+1], data[2*(index-first)]});
       $fdisplay(log_fd, "N %0h %0h", index, value);
       if (index >= FirstUpsetCounter && index <= LastUpsetCounter && value != 0) begin
         tb_error($sformatf("counter %0d is %0d without upsets", index, value));
       end
     end
-    pin_read(AddrPairsAtLastStrip, 2, data);
-    if (data.size() != 2) return;
-    $fdisplay(log_fd, "N %0h %0h", CntPairsAtLastStrip, int'({data[1], data[0]}));
+  endtask
+
+  // Read the counters and PAIRS_AT_LAST_STRIP
+  task automatic log_counters();
+    log_counter_range(0, ReadCounters);
+    log_counter_range(CntPairsAtLastStrip, 1);
     $display("tb: %0d counters read through the pins", ReadCounters + 1);
   endtask
 

@@ -80,109 +80,10 @@ module tb_top #(
   localparam integer MaxJitter = 6;
   localparam integer WindowCycles = 63;
 
-  // Clock and reset
-  reg clk = 1'b0;
-  reg rst = 1'b1;
-  reg [31:0] cycle_count = '0;
+  // Clock, design and models
+  `include "msf_tb_bench.svh"
 
-  always #1389 clk = ~clk;
-
-  always @(posedge clk) begin
-    if (rst) cycle_count <= '0;
-    else cycle_count <= cycle_count + 1;
-  end
-
-  // Design ports
-  wire [NUM_PORTS-1:0] s_hit_valid;
-  wire [NUM_PORTS-1:0] s_hit_ready;
-  wire [NUM_PORTS-1:0] s_hit_layer;
-  wire [NUM_PORTS*STRIP_W-1:0] s_hit_strip;
-  wire [NUM_PORTS-1:0] s_hit_pair;
-  wire [NUM_PORTS*12-1:0] s_hit_bcid;
-  wire [NUM_PORTS*3-1:0] s_hit_bcr;
-  wire [LINK_W-1:0] m_link_data;
-  wire i2c_sda_oe;
-  wire i2c_scl;
-  wire i2c_sda;
-  wire cal_pulse;
-  wire s_fcmd_valid;
-  wire [7:0] s_fcmd_data;
-
-  msf_top #(
-      .NUM_LAYERS(NUM_LAYERS),
-      .NUM_STRIPS(NUM_STRIPS),
-      .NUM_PORTS(NUM_PORTS),
-      .NUM_SLOPES(NUM_SLOPES),
-      .NUM_BINS(NUM_BINS),
-      .NUM_SEGMENTS(NUM_SEGMENTS),
-      .LINK_W(LINK_W),
-      .HB_SLOTS(HB_SLOTS)
-  ) dut (
-      .clk(clk),
-      .rst(rst),
-      .s_hit_valid(s_hit_valid),
-      .s_hit_ready(s_hit_ready),
-      .s_hit_layer(s_hit_layer),
-      .s_hit_strip(s_hit_strip),
-      .s_hit_pair(s_hit_pair),
-      .s_hit_bcid(s_hit_bcid),
-      .s_hit_bcr(s_hit_bcr),
-      .m_link_data(m_link_data),
-      .s_fcmd_valid(s_fcmd_valid),
-      .s_fcmd_data(s_fcmd_data),
-      .i2c_scl(i2c_scl),
-      .i2c_sda(i2c_sda),
-      .i2c_sda_oe(i2c_sda_oe),
-      .i2c_addr(I2cAddress),
-      .cal_pulse(cal_pulse)
-  );
-
-  msf_frontend #(
-      .NUM_LAYERS(NUM_LAYERS),
-      .NUM_PORTS(NUM_PORTS),
-      .STRIP_W(STRIP_W)
-  ) u_frontend (
-      .clk(clk),
-      .rst(rst),
-      .cycle_count(cycle_count),
-      .s_hit_valid(s_hit_valid),
-      .s_hit_ready(s_hit_ready),
-      .s_hit_layer(s_hit_layer),
-      .s_hit_strip(s_hit_strip),
-      .s_hit_pair(s_hit_pair),
-      .s_hit_bcid(s_hit_bcid),
-      .s_hit_bcr(s_hit_bcr)
-  );
-
-  msf_i2c_controller #(
-      .TARGET_ADDRESS(I2cAddress)
-  ) u_i2c (
-      .clk(clk),
-      .rst(rst),
-      .cycle_count(cycle_count),
-      .scl(i2c_scl),
-      .sda(i2c_sda),
-      .sda_oe(i2c_sda_oe)
-  );
-
-  msf_fcmd_source u_fcmd (
-      .clk(clk),
-      .rst(rst),
-      .cycle_count(cycle_count),
-      .s_fcmd_valid(s_fcmd_valid),
-      .s_fcmd_data(s_fcmd_data)
-  );
-
-  msf_receiver #(
-      .LINK_W(LINK_W),
-      .NUM_SEGMENTS(NUM_SEGMENTS)
-  ) u_receiver (
-      .clk(clk),
-      .rst(rst),
-      .cycle_count(cycle_count),
-      .m_link_data(m_link_data)
-  );
-
+  // Upset injector
   msf_upset #(
       .NUM_LAYERS(NUM_LAYERS),
       .NUM_STRIPS(NUM_STRIPS),
@@ -484,20 +385,6 @@ module tb_top #(
     deposit_byte(bank, address + 1, (value >> 8) & 'hFF);
   endtask
 
-  // Wait for the given cycle of the current reset
-  task automatic wait_cycle(int target);
-    while (int'(cycle_count) < target) @(negedge clk);
-  endtask
-
-  // Wait until just before the given crossing starts
-  task automatic wait_xing(int xing);
-    wait_cycle(XingCycles * xing - 1);
-  endtask
-
-  function automatic int current_xing();
-    return int'(cycle_count) / XingCycles;
-  endfunction
-
   // Pair that a crossing carries, after the crossing resets that the test has sent
   function automatic int bcid_of(int xing);
     return u_receiver.expected_bcid(xing);
@@ -505,14 +392,6 @@ module tb_top #(
 
   function automatic int bcr_of(int xing);
     return u_receiver.expected_bcr(xing);
-  endfunction
-
-  function automatic int random_range(int low, int high);
-    return low + int'($urandom % (high - low + 1));
-  endfunction
-
-  function automatic bit chance(int percent_times_ten);
-    return ($urandom % 1000) < percent_times_ten;
   endfunction
 
   function automatic int poisson(real mean);

@@ -2,7 +2,7 @@
 
 TOP_BUILDS := large small reduced
 TOP_SOURCES := $(wildcard rtl/*.v) $(wildcard rtl/*.vh) $(wildcard rtl/*.f) $(REDUCED_F) \
-               $(wildcard dv/tb/*.sv) $(wildcard dv/checkers/*.sv) dv/tb/tb_files.f
+               $(wildcard dv/tb/*.sv) $(wildcard dv/tb/*.svh) $(wildcard dv/checkers/*.sv) dv/tb/tb_files.f
 TOP_PARAMS_large :=
 TOP_PARAMS_small := $(SMALL_PARAMS)
 TOP_PARAMS_reduced := $(REDUCED_PARAMS)
