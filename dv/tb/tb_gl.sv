@@ -329,13 +329,15 @@ module tb_gl #(
     $display("tb: %0d calibration pulses, %0d I2C bytes written, %0d read", pulses_seen,
              u_i2c.bytes_written, u_i2c.bytes_read);
     if (u_receiver.data_frames == 0) tb_error("no data frame received");
+    // End in one branch only, because Verilator runs on past $finish to the end of the block
     if (error_count == 0) begin
       $display("PASS");
       $finish;
+    end else begin
+      $display("FAIL: %0d errors", error_count);
+      $fflush();
+      $fatal(1, "test failed");
     end
-    $display("FAIL: %0d errors", error_count);
-    $fflush();
-    $fatal(1, "test failed");
   end
 
 endmodule
