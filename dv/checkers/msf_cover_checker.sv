@@ -4,7 +4,8 @@
 
 // Counter events, resyncs and the epoch switch at the top level
 module msf_cover_top #(
-    parameter NUM_PORTS = 4
+    parameter NUM_PORTS = 4,
+    parameter STRIP_W   = 9
 ) (
     input                                               clk,
     input                                               rst,
@@ -17,11 +18,18 @@ module msf_cover_top #(
     input                                               clu_bank,
     input [                              NUM_PORTS-1:0] head_valid,
     input                                               fcmd_resync_load,
-    input [`MSF_NUM_COUNTERS*`MSF_CNT_STEP_W-1:0] counter_inc
+    input [`MSF_NUM_COUNTERS*`MSF_CNT_STEP_W-1:0] counter_inc,
+    input                                               apply_refuse,
+    input [                                        7:0] status,
+    input [                      NUM_PORTS*STRIP_W-1:0] mask_strip,
+    input [                              NUM_PORTS-1:0] mask_pair
 );
 
   localparam STEP_W = `MSF_CNT_STEP_W;
   localparam IN_FLIGHT = `MSF_MAX_LATENESS;
+  localparam STATUS_DRAIN = 1;
+  localparam STATUS_APPLY_REFUSED = 5;
+  localparam FLAG_WAIT = 3;
 
   function automatic bit counted(int index);
     return counter_inc[index*STEP_W+:STEP_W] != '0;
@@ -52,6 +60,56 @@ module msf_cover_top #(
   // Epoch switch with six crossings in flight
   c_apply_six_in_flight :
   cover property (@(posedge clk) disable iff (rst) tracking && (&old_voted));
+
+  // Remember that the last switch had all six older crossings voting
+  bit six_seen;
+
+  always @(posedge clk) begin
+    if (rst || (phase == 4'd1 && xing_epoch_first[seq[3:0]])) begin
+      six_seen <= 1'b0;
+    end else if (tracking && (&old_voted)) begin
+      six_seen <= 1'b1;
+    end
+  end
+
+  // Wait for the STATUS flag of a later apply refused in that drain
+  bit [1:0] six_flag_wait;
+
+  always @(posedge clk) begin
+    if (rst || status[STATUS_APPLY_REFUSED]) begin
+      six_flag_wait <= '0;
+    end else if (six_seen && apply_refuse && status[STATUS_DRAIN]) begin
+      six_flag_wait <= FLAG_WAIT;
+    end else if (six_flag_wait != '0) begin
+      six_flag_wait <= six_flag_wait - 1'b1;
+    end
+  end
+
+  // Six-in-flight switch, then a second apply refused and flagged in its drain
+  c_apply_six_then_refused :
+  cover property (@(posedge clk) disable iff (rst)
+      six_flag_wait != '0 && status[STATUS_APPLY_REFUSED]);
+
+  // Strip mask read of an accepted hit correcting a single error
+  // The decoder flags sit in one generate block per port, which a bind cannot reach port by
+  // port, so they are read by hierarchical name.
+  wire [NUM_PORTS-1:0] mask_corrected;
+
+  genvar port;
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_mask_read
+      wire request = g_port[port].u_intake_port.request_valid_reg;
+      wire even_single = u_config.u_tables.g_mask_port[port].even_single;
+      wire odd_single = u_config.u_tables.g_mask_port[port].odd_single;
+      wire odd_strip = mask_strip[port*STRIP_W];
+      wire used_single = mask_pair[port] ? (even_single || odd_single) :
+          odd_strip ? odd_single : even_single;
+      assign mask_corrected[port] = request && used_single;
+    end
+  endgenerate
+
+  c_mask_read_corrected :
+  cover property (@(posedge clk) disable iff (rst) |mask_corrected);
 
   // Overload counters
   c_forced_close :
@@ -186,8 +244,35 @@ module msf_cover_fcmd (
     input                        accept,
     input                        single_error,
     input                        double_error,
+    input [                 7:0] word,
     input [`MSF_FCMD_CODE_W-1:0] code
 );
+
+  // Extended Hamming (8,4) codeword of a code
+  function automatic bit [7:0] codeword(bit [3:0] data);
+    bit [7:0] result;
+    result[1] = data[0] ^ data[1] ^ data[3];
+    result[2] = data[0] ^ data[2] ^ data[3];
+    result[3] = data[0];
+    result[4] = data[1] ^ data[2] ^ data[3];
+    result[5] = data[1];
+    result[6] = data[2];
+    result[7] = data[3];
+    result[0] = ^result[7:1];
+    return result;
+  endfunction
+
+  // Name the command that a double error came from when only one command is two bits away
+  function automatic bit double_from(bit [3:0] command);
+    int near = 0;
+    for (int other = `MSF_FCMD_BCR; other <= `MSF_FCMD_RESYNC; other++) begin
+      if ($countones(word ^ codeword(4'(other))) == 2) near++;
+    end
+    return near == 1 && $countones(word ^ codeword(command)) == 2;
+  endfunction
+
+  wire corrected = accept && single_error;
+  wire double_dropped = take && first && double_error;
 
   c_fcmd_bcr : cover property (@(posedge clk) disable iff (rst) accept && code == `MSF_FCMD_BCR);
   c_fcmd_orbit :
@@ -197,9 +282,32 @@ module msf_cover_fcmd (
   c_fcmd_cal : cover property (@(posedge clk) disable iff (rst) accept && code == `MSF_FCMD_CAL);
   c_fcmd_resync :
   cover property (@(posedge clk) disable iff (rst) accept && code == `MSF_FCMD_RESYNC);
-  c_fcmd_corrected : cover property (@(posedge clk) disable iff (rst) accept && single_error);
-  c_fcmd_double_dropped :
-  cover property (@(posedge clk) disable iff (rst) take && first && double_error);
+
+  // Single errors corrected, per command
+  c_fcmd_corrected_bcr :
+  cover property (@(posedge clk) disable iff (rst) corrected && code == `MSF_FCMD_BCR);
+  c_fcmd_corrected_orbit :
+  cover property (@(posedge clk) disable iff (rst) corrected && code == `MSF_FCMD_ORBIT);
+  c_fcmd_corrected_apply :
+  cover property (@(posedge clk) disable iff (rst) corrected && code == `MSF_FCMD_APPLY);
+  c_fcmd_corrected_cal :
+  cover property (@(posedge clk) disable iff (rst) corrected && code == `MSF_FCMD_CAL);
+  c_fcmd_corrected_resync :
+  cover property (@(posedge clk) disable iff (rst) corrected && code == `MSF_FCMD_RESYNC);
+
+  // Double errors dropped, per command
+  c_fcmd_double_dropped_bcr :
+  cover property (@(posedge clk) disable iff (rst) double_dropped && double_from(`MSF_FCMD_BCR));
+  c_fcmd_double_dropped_orbit :
+  cover property (@(posedge clk) disable iff (rst) double_dropped && double_from(`MSF_FCMD_ORBIT));
+  c_fcmd_double_dropped_apply :
+  cover property (@(posedge clk) disable iff (rst) double_dropped && double_from(`MSF_FCMD_APPLY));
+  c_fcmd_double_dropped_cal :
+  cover property (@(posedge clk) disable iff (rst) double_dropped && double_from(`MSF_FCMD_CAL));
+  c_fcmd_double_dropped_resync :
+  cover property (@(posedge clk) disable iff (rst)
+      double_dropped && double_from(`MSF_FCMD_RESYNC));
+
   c_fcmd_second_dropped : cover property (@(posedge clk) disable iff (rst) take && !first);
 
 endmodule
@@ -220,19 +328,53 @@ module msf_cover_watchdog (
 
 endmodule
 
-// Refused applies and a resync in the drain
+// Resync in the drain
 module msf_cover_config (
     input clk,
     input rst,
-    input apply_refuse,
     input resync_load,
-    input drain,
-    input copy
+    input drain
 );
 
-  c_apply_refused_drain : cover property (@(posedge clk) disable iff (rst) apply_refuse && drain);
-  c_apply_refused_copy : cover property (@(posedge clk) disable iff (rst) apply_refuse && copy);
   c_resync_drain : cover property (@(posedge clk) disable iff (rst) resync_load && drain);
+
+endmodule
+
+// Refused applies as STATUS shows them
+module msf_cover_status (
+    input       clk,
+    input       rst,
+    input       apply_refuse,
+    input [7:0] status
+);
+
+  localparam STATUS_DRAIN = 1;
+  localparam STATUS_COPY = 2;
+  localparam STATUS_APPLY_REFUSED = 5;
+  localparam FLAG_WAIT = 3;
+
+  // Wait for the flag of an apply refused while the flag was clear
+  bit [1:0] drain_wait;
+  bit [1:0] copy_wait;
+
+  always @(posedge clk) begin
+    if (rst || status[STATUS_APPLY_REFUSED]) begin
+      drain_wait <= '0;
+      copy_wait  <= '0;
+    end else begin
+      if (apply_refuse && status[STATUS_DRAIN]) drain_wait <= FLAG_WAIT;
+      else if (drain_wait != '0) drain_wait <= drain_wait - 1'b1;
+      if (apply_refuse && status[STATUS_COPY]) copy_wait <= FLAG_WAIT;
+      else if (copy_wait != '0) copy_wait <= copy_wait - 1'b1;
+    end
+  end
+
+  c_apply_refused_drain :
+  cover property (@(posedge clk) disable iff (rst)
+      drain_wait != '0 && status[STATUS_APPLY_REFUSED]);
+  c_apply_refused_copy :
+  cover property (@(posedge clk) disable iff (rst)
+      copy_wait != '0 && status[STATUS_APPLY_REFUSED]);
 
 endmodule
 
@@ -269,21 +411,33 @@ module msf_cover_tables (
 
 endmodule
 
-// Scrub results of the coefficient table
+// Scrub results and fitter reads of the coefficient table
 module msf_cover_coef (
     input clk,
     input rst,
     input scrub_fixed,
-    input scrub_double
+    input scrub_double,
+    input fitter_read,
+    input read_single
 );
+
+  // Line up the fitter's read with its data a cycle later
+  bit fitter_read_reg;
+
+  always @(posedge clk) begin
+    fitter_read_reg <= !rst && fitter_read;
+  end
 
   c_scrub_coef_single : cover property (@(posedge clk) disable iff (rst) scrub_fixed);
   c_scrub_coef_double : cover property (@(posedge clk) disable iff (rst) scrub_double);
+  c_coef_read_corrected :
+  cover property (@(posedge clk) disable iff (rst) fitter_read_reg && read_single);
 
 endmodule
 
 bind msf_top msf_cover_top #(
-    .NUM_PORTS(NUM_PORTS)
+    .NUM_PORTS(NUM_PORTS),
+    .STRIP_W  (STRIP_W)
 ) u_cover_top (
     .clk(clk),
     .rst(rst),
@@ -296,7 +450,11 @@ bind msf_top msf_cover_top #(
     .clu_bank(clu_bank),
     .head_valid(head_valid),
     .fcmd_resync_load(fcmd_resync_load),
-    .counter_inc(counter_inc)
+    .counter_inc(counter_inc),
+    .apply_refuse(u_config.apply_refuse),
+    .status(u_config.status_value),
+    .mask_strip(mask_rd_strip),
+    .mask_pair(mask_rd_pair)
 );
 
 bind msf_voter_lane msf_cover_voter_lane #(
@@ -338,6 +496,7 @@ bind msf_fcmd msf_cover_fcmd u_cover_fcmd (
     .accept(accept),
     .single_error(single_error),
     .double_error(double_error),
+    .word(word),
     .code(code)
 );
 
@@ -352,10 +511,15 @@ bind msf_watchdog msf_cover_watchdog u_cover_watchdog (
 bind msf_config_epoch msf_cover_config u_cover_config (
     .clk(clk),
     .rst(rst),
-    .apply_refuse(apply_refuse),
     .resync_load(resync_load),
-    .drain(drain_reg),
-    .copy(copy_reg)
+    .drain(drain_reg)
+);
+
+bind msf_config msf_cover_status u_cover_status (
+    .clk(clk),
+    .rst(rst),
+    .apply_refuse(apply_refuse),
+    .status(status_value)
 );
 
 bind msf_timer msf_cover_timer u_cover_timer (
@@ -378,5 +542,7 @@ bind msf_config_coef msf_cover_coef u_cover_coef (
     .clk(clk),
     .rst(rst),
     .scrub_fixed(scrub_fixed),
-    .scrub_double(scrub_double)
+    .scrub_double(scrub_double),
+    .fitter_read(coef_rd_valid),
+    .read_single(rd_single)
 );
