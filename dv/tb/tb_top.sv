@@ -1141,6 +1141,7 @@ module tb_top #(
   task automatic test_fcmd();
     int xing = 70;
     int bit_index;
+    int double_codes[4] = '{CodeBcr, CodeApply, CodeCal, CodeResync};
 
     // Send orbit marks clean, with every single-bit error and with every double-bit error
     send_command(xing, random_range(0, 8), CodeOrbit);
@@ -1199,6 +1200,17 @@ module tb_top #(
     send_command(566, 8, CodeOrbit);
     send_command(570, 8, CodeOrbit);
     send_command(571, 0, CodeOrbit);
+
+    // Send every double-bit error of the other commands, one a crossing
+    xing = 580;
+    foreach (double_codes[index]) begin
+      for (int first = 0; first < 8; first++) begin
+        for (int second = first + 1; second < 8; second++) begin
+          send_command(xing, random_range(0, 8), double_codes[index], (1 << first) | (1 << second));
+          xing++;
+        end
+      end
+    end
     $display("tb: %0d fast commands queued", command_sent.size());
 
     for (int tag = FirstTrafficXing; tag < FirstTrafficXing + crossings; tag++) begin
