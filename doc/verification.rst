@@ -297,7 +297,8 @@ Epoch switch, drain, copy, refusal, posting     configuration unit test
 Epoch switch under traffic, refused apply,      ``epoch``, both builds
 partial updates carried by the copy
 Every fast command clean, with one and two bit  ``fcmd``, both builds
-errors, unassigned codes, two or three
+errors (every two-bit error of every
+command), unassigned codes, two or three
 commands in one crossing, commands in
 initialization and in its first cycle after
 Crossing resets moving the BCID back while      ``bcr_move``, both builds
@@ -849,8 +850,14 @@ Cover point                           Builds  Case
 ``c_apply_six_in_flight``             both    an epoch switch after which clusters of each of the
                                               six crossings before it are still voted in the old
                                               bank
-``c_apply_refused_drain``             both    an apply refused and flagged in the drain
-``c_apply_refused_copy``              both    an apply refused and flagged in the bank copy
+``c_apply_refused_drain``             both    an apply refused while ``STATUS`` shows the drain
+                                              and ``APPLY_REFUSED`` is clear, followed by
+                                              ``APPLY_REFUSED`` set within three cycles
+``c_apply_refused_copy``              both    the same while ``STATUS`` shows the bank copy
+``c_apply_six_then_refused``          both    after a switch that reached
+                                              ``c_apply_six_in_flight``, a second apply refused
+                                              and flagged as in ``c_apply_refused_drain``
+                                              before that drain ends
 ``c_count_saturates``                 both    a duplicate cluster on one layer taking a cell
                                               count to 7
 ``c_saturated_mask_kept``             both    a duplicate cluster voting into a full count,
@@ -863,8 +870,19 @@ Cover point                           Builds  Case
 ``c_fcmd_apply``                      both    an apply accepted by the decoder
 ``c_fcmd_cal``                        both    a calibration pulse accepted
 ``c_fcmd_resync``                     both    a resync accepted
-``c_fcmd_corrected``                  both    a command accepted with a corrected single error
-``c_fcmd_double_dropped``             both    a command dropped for a double error
+``c_fcmd_corrected_bcr``              both    a crossing reset accepted with a corrected single
+                                              error
+``c_fcmd_corrected_orbit``            both    the same for an orbit mark
+``c_fcmd_corrected_apply``            both    the same for an apply
+``c_fcmd_corrected_cal``              both    the same for a calibration pulse
+``c_fcmd_corrected_resync``           both    the same for a resync
+``c_fcmd_double_dropped_bcr``         both    a first command of its crossing dropped for a
+                                              double error, two bits from the crossing-reset
+                                              codeword and from no other command's codeword
+``c_fcmd_double_dropped_orbit``       both    the same for an orbit mark
+``c_fcmd_double_dropped_apply``       both    the same for an apply
+``c_fcmd_double_dropped_cal``         both    the same for a calibration pulse
+``c_fcmd_double_dropped_resync``      both    the same for a resync
 ``c_fcmd_second_dropped``             both    a second command in one crossing dropped
 ``c_resync_drain``                    both    a resync in the drain of an epoch switch
 ``c_resync_mid_traffic``              both    a command resync while a port queue holds entries
@@ -877,7 +895,11 @@ Cover point                           Builds  Case
 ``c_scrub_offset_double``             both
 ``c_scrub_coef_single``               both    the same for a coefficient set
 ``c_scrub_coef_double``               both
+``c_mask_read_corrected``             both    an accepted hit whose strip-mask read corrects a
+                                              single error in a word that the hit uses
 ``c_offset_read_corrected``           both    a vote reading an offset with a single error
+``c_coef_read_corrected``             both    a fitter read of a coefficient set with a single
+                                              error
 ``c_forced_close``                    both    a forced close
 ``c_queue_drop``                      both    a cluster dropped at a forced close
 ``c_hitbuf_overflow``                 both    a hit-buffer overflow
@@ -899,8 +921,19 @@ The ``upsets`` test checks that every voted register is corrected, so one
 point per unit counter stands for all of its registers. The points in the
 voter lanes, intake ports, configuration unit, watchdog and timer name
 internal signals of those modules and must follow them when the modules
-change. The top-level points read only the counter increments, the merge
-output and the configuration's crossing tables.
+change. The top-level points read the counter increments, the merge output,
+the configuration's crossing tables and ``STATUS``, and
+``c_mask_read_corrected`` reads each intake port's request stage and the
+strip-mask decoders of that port by hierarchical name, because they sit in
+generate blocks.
+
+A double error is at distance two from four codewords, so the decoder
+cannot tell which command was sent. A ``c_fcmd_double_dropped_`` point
+therefore counts only a received word that is two bits from the codeword of
+its own command and from no other assigned code. Of the 28 double errors of
+each command, 10 qualify, and the ``fcmd`` test sends all 28 of every
+command. The datapath reads the offsets in the voter lanes and in the
+fitter's road. Only the voter's read has a cover point.
 
 Results
 ~~~~~~~
