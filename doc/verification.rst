@@ -372,6 +372,11 @@ and late in the drain, hits at lateness 6 and
 Clusters beyond the hit-buffer slots of one     ``hitbuf_overflow``, both builds
 layer, of two layers, and late into a crossing
 whose own buffer is filled exactly
+A single-bit error in every word of the live    ``table_errors``, both builds
+strip masks, offsets and coefficient sets with
+the scrub off, read by tracks and noise, with
+``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE``
+left at zero
 Two partial updates over I2C, each applied,     ``epoch_partial``, both builds
 the second epoch holding both (DR-7)
 Shadow rewrites over I2C at full traffic, a     ``epoch_rewrite``, both builds

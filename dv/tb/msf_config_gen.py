@@ -50,6 +50,7 @@ TESTS = (
     "pairs",
     "hitbuf_overflow",
     "epoch_in_flight",
+    "table_errors",
 )
 
 # Bank layout offsets

@@ -64,6 +64,8 @@ module tb_top #(
   localparam integer CntQueueParity = 6;
   localparam integer CntPipeParity = 7;
   localparam integer CntCellParity = 8;
+  localparam integer CntEccCorrected = 10;
+  localparam integer CntEccUncorrectable = 11;
   localparam integer CntApplies = 12;
   localparam integer CntAppliesRefused = 13;
   localparam integer CntResyncs = 14;
@@ -1969,6 +1971,50 @@ module tb_top #(
     join
   endtask
 
+  // Flip one bit of every word of the live strip masks, offsets and coefficient sets
+  // The scrub is turned off first, so every datapath read of the run meets a single error and
+  // nothing rewrites the words or counts them.
+  task automatic flip_live_tables();
+    int index;
+    int code_bit;
+    `MSF_DEPOSIT_VOTED(dut.u_config.u_registers.u_scrub, , 1'b0)
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int word = 0; word < MASK_WORDS; word++) begin
+        index = (live_bank * NUM_LAYERS + layer) * MASK_WORDS + word;
+        code_bit = random_range(0, MaskCodeW - 1);
+        dut.u_config.u_tables.mask_even_mem[index][code_bit] =
+            ~dut.u_config.u_tables.mask_even_mem[index][code_bit];
+        code_bit = random_range(0, MaskCodeW - 1);
+        dut.u_config.u_tables.mask_odd_mem[index][code_bit] =
+            ~dut.u_config.u_tables.mask_odd_mem[index][code_bit];
+      end
+      for (int slope = 0; slope < NUM_SLOPES; slope++) begin
+        index = (live_bank * NUM_LAYERS + layer) * NUM_SLOPES + slope;
+        code_bit = random_range(0, OffsetCodeW - 1);
+        dut.u_config.u_tables.offset_mem[index][code_bit] =
+            ~dut.u_config.u_tables.offset_mem[index][code_bit];
+      end
+    end
+    for (int mask = 0; mask < NUM_MASKS; mask++) begin
+      index = live_bank * NUM_MASKS + mask;
+      code_bit = random_range(0, CoefCodeW - 1);
+      dut.u_config.u_coef.u_coef_ram.mem[index][code_bit] =
+          ~dut.u_config.u_coef.u_coef_ram.mem[index][code_bit];
+    end
+    $display("tb: scrub off, one bit flipped in every live table word in crossing %0d phase %0d",
+             current_xing(), cycle_count % XingCycles);
+  endtask
+
+  // Test: tracks and noise read through live tables that hold a single error in every word
+  task automatic test_table_errors();
+    flip_live_tables();
+    for (int xing = FirstTrafficXing; xing < FirstTrafficXing + crossings; xing++) begin
+      wait_xing(xing);
+      random_crossing(xing, 0, 0);
+      if (xing % 3 == 0) send_track(xing, NUM_LAYERS / 4, 0, 1);
+    end
+  endtask
+
   // Check the ports in reset and during initialization in the register and reset tests
   int reset_cycles = 0;
   bit check_reset_ports = 0;
@@ -2791,6 +2837,7 @@ module tb_top #(
       "marker_upsets": crossings = 300;
       "pairs": crossings = 190;
       "hitbuf_overflow": crossings = 120;
+      "table_errors": crossings = 300;
       default: crossings = 800;
     endcase
     void'($value$plusargs("crossings=%d", crossings));
@@ -2876,6 +2923,12 @@ module tb_top #(
       "pairs": fork test_pairs(); join
       "hitbuf_overflow": fork test_hitbuf_overflow(); join
       "epoch_in_flight": fork test_epoch_in_flight(); join
+      "table_errors": begin
+        fork test_table_errors(); join
+        expect_no_votes();
+        expect_zero(CntEccCorrected, "ECC_CORRECTED");
+        expect_zero(CntEccUncorrectable, "ECC_UNCORRECTABLE");
+      end
       "upsets", "accumulator_upsets", "dr5_upsets": begin
         fork
           test_random();
