@@ -859,10 +859,11 @@ Cover point                           Builds  Case
                                               and ``APPLY_REFUSED`` is clear, followed by
                                               ``APPLY_REFUSED`` set within three cycles
 ``c_apply_refused_copy``              both    the same while ``STATUS`` shows the bank copy
-``c_apply_six_then_refused``          both    after a switch that reached
-                                              ``c_apply_six_in_flight``, a second apply refused
-                                              and flagged as in ``c_apply_refused_drain``
-                                              before that drain ends
+``c_apply_six_then_refused``          both    a switch that reaches ``c_apply_six_in_flight``
+                                              and, in its drain, a second apply refused and
+                                              flagged as in ``c_apply_refused_drain``,
+                                              before or after the last vote of the older
+                                              crossings
 ``c_count_saturates``                 both    a duplicate cluster on one layer taking a cell
                                               count to 7
 ``c_saturated_mask_kept``             both    a duplicate cluster voting into a full count,

@@ -61,34 +61,34 @@ module msf_cover_top #(
   c_apply_six_in_flight :
   cover property (@(posedge clk) disable iff (rst) tracking && (&old_voted));
 
-  // Remember that the last switch had all six older crossings voting
-  bit six_seen;
+  // Follow an apply refused and flagged in the drain of the last switch
+  bit [1:0] six_flag_wait;
+  bit refused_in_drain;
 
   always @(posedge clk) begin
     if (rst || (phase == 4'd1 && xing_epoch_first[seq[3:0]])) begin
-      six_seen <= 1'b0;
-    end else if (tracking && (&old_voted)) begin
-      six_seen <= 1'b1;
-    end
-  end
-
-  // Wait for the STATUS flag of a later apply refused in that drain
-  bit [1:0] six_flag_wait;
-
-  always @(posedge clk) begin
-    if (rst || status[STATUS_APPLY_REFUSED]) begin
       six_flag_wait <= '0;
-    end else if (six_seen && apply_refuse && status[STATUS_DRAIN]) begin
+      refused_in_drain <= 1'b0;
+    end else if (status[STATUS_APPLY_REFUSED]) begin
+      six_flag_wait <= '0;
+      if (six_flag_wait != '0) refused_in_drain <= 1'b1;
+    end else if (tracking && apply_refuse && status[STATUS_DRAIN]) begin
       six_flag_wait <= FLAG_WAIT;
     end else if (six_flag_wait != '0) begin
       six_flag_wait <= six_flag_wait - 1'b1;
     end
   end
 
-  // Six-in-flight switch, then a second apply refused and flagged in its drain
+  // Six-in-flight switch with a second apply refused and flagged in its drain
+  wire six_then_refused = tracking && (&old_voted) && refused_in_drain;
+  bit six_then_refused_reg;
+
+  always @(posedge clk) begin
+    six_then_refused_reg <= six_then_refused;
+  end
+
   c_apply_six_then_refused :
-  cover property (@(posedge clk) disable iff (rst)
-      six_flag_wait != '0 && status[STATUS_APPLY_REFUSED]);
+  cover property (@(posedge clk) disable iff (rst) six_then_refused && !six_then_refused_reg);
 
   // Strip mask read of an accepted hit correcting a single error
   // The decoder flags sit in one generate block per port, which a bind cannot reach port by
