@@ -957,8 +957,21 @@ All         839 of 841 (99.76%)   563 of 568 (99.12%)
 ==========  ====================  ====================
 
 The reduced build runs only ``random`` and ``upsets`` and has no limit.
-Every cover point of the table above was hit in both builds except
-``c_apply_six_in_flight`` in the large build.
+Every cover point of the table as it stood then was hit in both builds
+except ``c_apply_six_in_flight`` in the large build.
+
+The per-command fast-command points, ``c_mask_read_corrected``,
+``c_coef_read_corrected``, ``c_apply_six_then_refused`` and the
+``STATUS`` form of the two refused-apply points came later. They were
+measured only by ``scripts/coverage.py`` over 32 top-level runs of the small
+build's coverage testbench (every small run of ``make test`` except
+``regs``, ``reset_alone``, ``reset_ports``, ``epoch_double``,
+``epoch_partial``, ``epoch_rewrite``, ``pairs`` and ``hitbuf_overflow``).
+Each of them was hit there except ``c_apply_refused_copy``, which only
+``epoch_double`` reaches. ``fcmd`` hits every per-command point,
+``table_errors`` and ``upsets`` hit all three read points, and
+``epoch_in_flight`` hits ``c_apply_six_then_refused`` once. The unit tests
+and the large build were not run on these points.
 
 ``c_apply_six_in_flight`` is hit by ``epoch_in_flight``, which passes in the
 small build and fails its model check in the large build, so the point is
