@@ -972,12 +972,15 @@ Each of them was hit there except ``c_apply_refused_copy``, which only
 ``table_errors`` and ``upsets`` hit all three read points, and
 ``epoch_in_flight`` hits ``c_apply_six_then_refused`` once. The small
 ``epoch_double`` run, made after that report, hits ``c_apply_refused_copy``
-and ``c_apply_refused_drain`` once each. In the large build only ``fcmd``
-and ``table_errors`` were run. ``fcmd`` hits every per-command point and,
+and ``c_apply_refused_drain`` once each. In the large build only ``fcmd``,
+``table_errors``, ``upsets`` and ``epoch_in_flight`` were run. ``upsets``
+hits the three read points, and ``fcmd`` hits every per-command point and,
 through its random traffic around the apply of crossing 200, also
 ``c_apply_six_in_flight`` and ``c_apply_six_then_refused``.
-``table_errors`` hits the three read points but fails its model check (see
-the README's known issues). The unit tests were not run on these points.
+``table_errors`` hits the three read points but fails its model check, and
+``epoch_in_flight`` hits ``c_apply_six_then_refused`` but fails as before
+(see the README's known issues). The unit tests were not run on these
+points.
 
 ``c_apply_six_in_flight`` is hit by ``epoch_in_flight``, which passes in the
 small build and fails its model check in the large build, so the point is
