@@ -64,6 +64,8 @@ module tb_top #(
   localparam integer CntQueueParity = 6;
   localparam integer CntPipeParity = 7;
   localparam integer CntCellParity = 8;
+  localparam integer CntEccCorrected = 10;
+  localparam integer CntEccUncorrectable = 11;
   localparam integer CntApplies = 12;
   localparam integer CntAppliesRefused = 13;
   localparam integer CntResyncs = 14;
@@ -1020,6 +1022,7 @@ module tb_top #(
   task automatic test_fcmd();
     int xing = 70;
     int bit_index;
+    int double_codes[4] = '{CodeBcr, CodeApply, CodeCal, CodeResync};
 
     // Send orbit marks clean, with every single-bit error and with every double-bit error
     send_command(xing, random_range(0, 8), CodeOrbit);
@@ -1078,6 +1081,17 @@ module tb_top #(
     send_command(566, 8, CodeOrbit);
     send_command(570, 8, CodeOrbit);
     send_command(571, 0, CodeOrbit);
+
+    // Send every double-bit error of the other commands, one a crossing
+    xing = 580;
+    foreach (double_codes[index]) begin
+      for (int first = 0; first < 8; first++) begin
+        for (int second = first + 1; second < 8; second++) begin
+          send_command(xing, random_range(0, 8), double_codes[index], (1 << first) | (1 << second));
+          xing++;
+        end
+      end
+    end
     $display("tb: %0d fast commands queued", command_sent.size());
 
     for (int tag = FirstTrafficXing; tag < FirstTrafficXing + crossings; tag++) begin
@@ -1834,6 +1848,50 @@ module tb_top #(
       u_upset.inject("sweep_upsets", 40, XingCycles * (FirstTrafficXing + 2),
                      XingCycles * (FirstTrafficXing + crossings - 8));
     join
+  endtask
+
+  // Flip one bit of every word of the live strip masks, offsets and coefficient sets
+  // The scrub is turned off first, so every datapath read of the run meets a single error and
+  // nothing rewrites the words or counts them.
+  task automatic flip_live_tables();
+    int index;
+    int code_bit;
+    `MSF_DEPOSIT_VOTED(dut.u_config.u_registers.u_scrub, , 1'b0)
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int word = 0; word < MASK_WORDS; word++) begin
+        index = (live_bank * NUM_LAYERS + layer) * MASK_WORDS + word;
+        code_bit = random_range(0, MaskCodeW - 1);
+        dut.u_config.u_tables.mask_even_mem[index][code_bit] =
+            ~dut.u_config.u_tables.mask_even_mem[index][code_bit];
+        code_bit = random_range(0, MaskCodeW - 1);
+        dut.u_config.u_tables.mask_odd_mem[index][code_bit] =
+            ~dut.u_config.u_tables.mask_odd_mem[index][code_bit];
+      end
+      for (int slope = 0; slope < NUM_SLOPES; slope++) begin
+        index = (live_bank * NUM_LAYERS + layer) * NUM_SLOPES + slope;
+        code_bit = random_range(0, OffsetCodeW - 1);
+        dut.u_config.u_tables.offset_mem[index][code_bit] =
+            ~dut.u_config.u_tables.offset_mem[index][code_bit];
+      end
+    end
+    for (int mask = 0; mask < NUM_MASKS; mask++) begin
+      index = live_bank * NUM_MASKS + mask;
+      code_bit = random_range(0, CoefCodeW - 1);
+      dut.u_config.u_coef.u_coef_ram.mem[index][code_bit] =
+          ~dut.u_config.u_coef.u_coef_ram.mem[index][code_bit];
+    end
+    $display("tb: scrub off, one bit flipped in every live table word in crossing %0d phase %0d",
+             current_xing(), cycle_count % XingCycles);
+  endtask
+
+  // Test: tracks and noise read through live tables that hold a single error in every word
+  task automatic test_table_errors();
+    flip_live_tables();
+    for (int xing = FirstTrafficXing; xing < FirstTrafficXing + crossings; xing++) begin
+      wait_xing(xing);
+      random_crossing(xing, 0, 0);
+      if (xing % 3 == 0) send_track(xing, NUM_LAYERS / 4, 0, 1);
+    end
   endtask
 
   // Check the ports in reset and during initialization in the register and reset tests
@@ -2658,6 +2716,7 @@ module tb_top #(
       "marker_upsets": crossings = 300;
       "pairs": crossings = 190;
       "hitbuf_overflow": crossings = 120;
+      "table_errors": crossings = 300;
       default: crossings = 800;
     endcase
     void'($value$plusargs("crossings=%d", crossings));
@@ -2743,6 +2802,12 @@ module tb_top #(
       "pairs": fork test_pairs(); join
       "hitbuf_overflow": fork test_hitbuf_overflow(); join
       "epoch_in_flight": fork test_epoch_in_flight(); join
+      "table_errors": begin
+        fork test_table_errors(); join
+        expect_no_votes();
+        expect_zero(CntEccCorrected, "ECC_CORRECTED");
+        expect_zero(CntEccUncorrectable, "ECC_UNCORRECTABLE");
+      end
       "upsets", "accumulator_upsets", "dr5_upsets": begin
         fork
           test_random();
