@@ -141,7 +141,9 @@ include syn/pnr.mk
 include syn/gl.mk
 include dv/formal/formal.mk
 
-test: test-model test-unit test-top
+# The top-level builds and their longest runs take the most time, so make
+# starts them ahead of the unit tests
+test: test-model test-top test-unit
 	@echo "test: all passed"
 
 # Line, branch and cover-point coverage of the RTL over the runs of

@@ -105,7 +105,16 @@ $(foreach run,$(TOP_LOSS_TESTS) $(TOP_EFFICIENCY_TESTS),$(eval $(call TOP_RUN_RU
 # the README's known issues. make test-known runs them and reports each one
 # without failing.
 TOP_KNOWN_FAILING := large:pairs:1 large:epoch_in_flight:1
-TOP_CI_TESTS := $(filter-out $(TOP_KNOWN_FAILING),$(TOP_TESTS))
+
+# Runs of more than about 100 s of simulation, longest first. make starts the
+# runs of test-top in list order, so these go ahead of the short ones.
+TOP_LONG_TESTS := \
+  large:regs:1 small:regs:1 large:reset_ports:1 large:reset_alone:1 \
+  large:epoch_double:1 small:reset_ports:1 large:epoch_rewrite:1 \
+  large:epoch_partial:1 small:reset_alone:1 small:epoch_double:1 \
+  small:epoch_rewrite:1 small:epoch_partial:1 large:i2c_upsets:1 small:i2c_upsets:1
+TOP_CI_TESTS := $(filter-out $(TOP_KNOWN_FAILING),\
+                  $(filter $(TOP_TESTS),$(TOP_LONG_TESTS)) $(filter-out $(TOP_LONG_TESTS),$(TOP_TESTS)))
 
 test-top: $(foreach run,$(TOP_CI_TESTS),top-$(call top_name,$(run)))
 	@echo "test-top: all passed"
