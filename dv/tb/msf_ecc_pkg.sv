@@ -16,7 +16,10 @@ package msf_ecc_pkg;
   localparam int OffsetCheckW = 6;
 
   // Code position of data bit i: positions count from 1 and skip powers of two
+  // The three functions here are kept out of line, because Verilator would
+  // otherwise expand them and unroll their loops at every deposit in a test.
   function automatic int data_position(int data_index);
+    /*verilator no_inline_task*/
     int position = 2;
     int count = -1;
     while (count < data_index) begin
@@ -29,6 +32,7 @@ package msf_ecc_pkg;
   // Encode to {parity, hamming, data}
   function automatic logic [MaxCodeW-1:0] encode(logic [MaxDataW-1:0] data, int data_w,
                                                  int check_w);
+    /*verilator no_inline_task*/
     logic [MaxCodeW-1:0] code = '0;
     logic [7:0] hamming = '0;
     int position;
@@ -46,6 +50,7 @@ package msf_ecc_pkg;
 
   // Classify a stored word: 0 clean, 1 single error, 2 double error
   function automatic int classify(logic [MaxCodeW-1:0] code, int data_w, int check_w);
+    /*verilator no_inline_task*/
     logic [MaxDataW-1:0] data = '0;
     logic [MaxCodeW-1:0] clean;
     int distance = 0;

@@ -315,6 +315,7 @@ module tb_top #(
 
     // Derive the geometry of physical bank 0
     max_abs_z = 0;
+    /*verilator unroll_disable*/
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
       z_pos[layer] = int'($signed(bank_byte[0][AddrZ+layer]));
       if (z_pos[layer] > max_abs_z) max_abs_z = z_pos[layer];
@@ -377,6 +378,9 @@ module tb_top #(
     bit [31:0] odd_word;
     int strip;
     int index;
+
+    // Keep the bit loop rolled, because this task is expanded at every deposit
+    /*verilator unroll_disable*/
     for (int bit_index = 0; bit_index < 32; bit_index++) begin
       strip = 64 * word + 2 * bit_index;
       even_word[bit_index] = bank_byte[bank][AddrMask+64*layer+strip/8][strip%8];
@@ -392,7 +396,12 @@ module tb_top #(
   // Deposit both banks into the configuration arrays
   task automatic load_tables();
     bit [119:0] coef_word;
+
+    // Keep the bank and layer loops rolled, because each reset of a test
+    // expands this task again
+    /*verilator unroll_disable*/
     for (int bank = 0; bank < 2; bank++) begin
+      /*verilator unroll_disable*/
       for (int layer = 0; layer < NUM_LAYERS; layer++) begin
 
         // Deposit strip masks
@@ -401,6 +410,7 @@ module tb_top #(
         end
 
         // Deposit offsets
+        /*verilator unroll_disable*/
         for (int slope = 0; slope < NUM_SLOPES; slope++) begin
           dut.u_config.u_tables.offset_mem[(bank*NUM_LAYERS+layer)*NUM_SLOPES+slope] =
               OffsetCodeW'(encode(MaxDataW'(OFFSET_W'(offset_value(bank, layer, slope))), OFFSET_W,

@@ -465,21 +465,26 @@ module tb_config
   endtask
 
   // Copy the live bank into the freed bank
+  // Its loops are kept rolled, because every call of tick expands this task again
   task automatic model_copy();
     bit from;
     from = live_m;
+    /*verilator unroll_disable*/
     for (int layer = 0; layer < L; layer++) begin
       for (int strip = 0; strip < NUM_STRIPS; strip++) begin
         mask_m[!from][layer][strip] = mask_m[from][layer][strip];
       end
+      /*verilator unroll_disable*/
       for (int slope = 0; slope < NS; slope++) begin
         offset_m[!from][layer][slope] = offset_m[from][layer][slope];
       end
       z_m[!from][layer] = z_m[from][layer];
     end
+    /*verilator unroll_disable*/
     for (int index = 0; index < NUM_SMALL; index++) begin
       small_m[!from][index] = small_m[from][index];
     end
+    /*verilator unroll_disable*/
     for (int mask = 0; mask < MASKS; mask++) begin
       coef_m[!from][mask] = coef_m[from][mask];
     end
@@ -521,6 +526,7 @@ module tb_config
   endtask
 
   task automatic model_reset();
+    /*verilator unroll_disable*/
     for (int bank = 0; bank < 2; bank++) begin
       for (int layer = 0; layer < L; layer++) begin
         for (int strip = 0; strip < NUM_STRIPS; strip++) begin
@@ -798,6 +804,9 @@ module tb_config
     if (copy_m || drain_m || posted_addr.size() > 0) begin
       fail({"tables compared while the banks are busy at ", where});
     end
+
+    // Keep the loops rolled, because each call expands this task again
+    /*verilator unroll_disable*/
     for (int bank = 0; bank < 2; bank++) begin
       for (int layer = 0; layer < L; layer++) begin
         for (int word_index = 0; word_index < MASK_WORDS_PER_LAYER; word_index++) begin
@@ -807,6 +816,7 @@ module tb_config
             fail($sformatf("%s: mask bank %0d layer %0d word %0d", where, bank, layer, word_index));
           end
         end
+        /*verilator unroll_disable*/
         for (int slope = 0; slope < NS; slope++) begin
           if (offsets[((bank*L+layer)*NS+slope)*OFFSET_CODE_W+:OFFSET_CODE_W] !== offset_code_m(
                   bank, layer, slope
