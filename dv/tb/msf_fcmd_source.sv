@@ -67,18 +67,22 @@ module msf_fcmd_source (
 
   // Drive each command in its cycle
   // Sample reset just after the falling edge, because the testbench releases reset on that
-  // edge and a command for the first cycle after reset must see it released.
+  // edge and a command for the first cycle after reset must see it released. Out of reset,
+  // send_raw takes no command for the current cycle, so an idle cycle skips that extra time
+  // step, which would otherwise evaluate the whole design once more in every cycle.
   always @(negedge clk) begin
     int cycle;
-    #1ps;
-    cycle = rst ? -1 : int'(cycle_count);
-    if (pending.exists(cycle)) begin
-      s_fcmd_valid <= 1'b1;
-      s_fcmd_data  <= pending[cycle];
-      pending.delete(cycle);
-    end else begin
-      s_fcmd_valid <= 1'b0;
-      s_fcmd_data  <= 8'h00;
+    if (rst || pending.exists(int'(cycle_count)) || s_fcmd_valid || s_fcmd_data != 8'h00) begin
+      #1ps;
+      cycle = rst ? -1 : int'(cycle_count);
+      if (pending.exists(cycle)) begin
+        s_fcmd_valid <= 1'b1;
+        s_fcmd_data  <= pending[cycle];
+        pending.delete(cycle);
+      end else begin
+        s_fcmd_valid <= 1'b0;
+        s_fcmd_data  <= 8'h00;
+      end
     end
   end
 
