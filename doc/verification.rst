@@ -941,9 +941,61 @@ the front end's ``push_cluster`` with its replay checks expanded to about
 The replay and bandwidth checks are now functions of their arguments alone,
 marked ``no_inline_task``, the testbench files are left out of coverage, and
 the cold C++ files build at ``-O0`` (``SIM_OPT_SLOW``) while the hot ones
-keep ``-O1`` (``SIM_OPT``). The largest generated function is now about
-84,000 lines (``reset_ports``), and the two largest files compile in about
-6 minutes each at ``-O1`` on a loaded machine.
+keep ``-O1`` (``SIM_OPT``).
+
+Most of the remaining conversion time went into unrolling loops in the
+testbenches. Each call of a task is expanded in place, and a loop with a
+constant bound is unrolled again in every expansion, so the SECDED encoder of
+the table deposits and the bank copy of the configuration unit's model grew
+to millions of unrolled iterations. The functions of ``msf_ecc_pkg`` are now
+kept out of line, and the loops of the table deposits, of the configuration
+read and of the unit model's bank copy, reset and table check are marked
+``unroll_disable``. The largest generated function is now the ``pairs`` test
+at about 58,000 lines. The large top-level testbench, built with ``make
+JOBS=2 build/top_large/Vtb_top`` without coverage on a loaded machine
+(load average about 12 before and 19 after), gave:
+
+==================================  ===========  ===========
+Figure                              Before       After
+==================================  ===========  ===========
+Conversion, wall time               245 s        63 s
+C++ compile, wall time              860 s        885 s
+Whole build, CPU time (user, sys)   1,072 s      707 s
+Peak memory of one process          1.97 GB      1.53 GB
+Generated C++                       92.1 MB      76.4 MB
+==================================  ===========  ===========
+
+The C++ compile runs two jobs on a shared machine, so its wall time follows
+the load more than the size of the code, and the CPU time is the better
+comparison.
+
+A profile of the large build's ``regs`` run (``perf record`` on the build
+above) puts 62% of the cycles in Verilator's active region and 29% in its
+NBA region. The testbench writes into the design from its test tasks (the
+table and register deposits and the upsets), so Verilator evaluates the
+combinational logic that reads those registers again in every time step of
+the active region, about five times per clock cycle in ``random``. The
+voter lanes' bound checkers take about a third of the cycles. The
+fast-command source model therefore skips its sampling step 1 ps after the
+falling edge in a cycle in which no command is due or driven, which removes
+one of the three time steps of an idle cycle and a fifth of those
+evaluations. Run by the recipe of ``top-large-regs-1`` and
+``top-large-i2c_upsets-1`` on the build above, with every run log unchanged:
+
+==========================  ===============  ===============
+Run, large build            CPU before       CPU after
+==========================  ===============  ===============
+``regs``                    530 s            491 s
+``i2c_upsets``              47.7 s           42.3 s
+==========================  ===============  ===============
+
+The wall time of ``regs`` rose from 1,064 s to 1,193 s because the load of
+the machine rose between the two runs.
+
+``make test`` starts the top-level builds ahead of the unit tests, and
+``test-top`` starts the runs in ``TOP_LONG_TESTS`` of ``dv/tb/top.mk``
+first, longest first, so the long register and reset runs no longer start
+last.
 
 The whole ``.ci/run`` was not timed on this revision. Its steps were run in
 two fresh clones at once on the 8-core machine, beside other builds, so each
