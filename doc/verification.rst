@@ -974,9 +974,9 @@ above) puts 62% of the cycles in Verilator's active region and 29% in its
 NBA region. The testbench writes into the design from its test tasks (the
 table and register deposits and the upsets), so Verilator evaluates the
 combinational logic that reads those registers again in every time step of
-the active region, about five times per clock cycle in ``random``. The
-voter lanes' bound checkers take about a third of the cycles. The
-fast-command source model therefore skips its sampling step 1 ps after the
+the active region, about five times per clock cycle in ``random``. The 64
+voter lanes take about a third of the cycles, of which their bound checkers
+take about half. The fast-command source model therefore skips its sampling step 1 ps after the
 falling edge in a cycle in which no command is due or driven, which removes
 one of the three time steps of an idle cycle and a fifth of those
 evaluations. Run by the recipe of ``top-large-regs-1`` and
