@@ -50,6 +50,8 @@ TESTS = (
     "pairs",
     "hitbuf_overflow",
     "epoch_in_flight",
+    "queue_budget",
+    "queue_limit",
 )
 
 # Bank layout offsets

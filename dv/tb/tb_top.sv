@@ -2667,6 +2667,180 @@ module tb_top #(
     finish_traffic();
   endtask
 
+  // Queue budget
+
+  // A case runs from crossing n - 1 to n + 6, and its deadlines and frames end by n + 20
+  localparam integer QueueCaseSpacing = 24;
+  localparam integer QueueLateness = MaxJitter;
+
+  // Late cluster of each port under test, its crossing and the lateness seen on the port
+  int queue_case_xing = -1;
+  int queue_late_strip[NUM_PORTS];
+  int queue_late_bcid[NUM_PORTS];
+  int queue_late_seen[NUM_PORTS];
+
+  // Watch the ports for the late cluster of each port under test
+  always @(posedge clk) begin
+    bit taken;
+    bit match;
+    if (!rst && queue_case_xing >= 0) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        taken = s_hit_valid[port] && s_hit_ready[port] && !s_hit_layer[port];
+        match = int'(s_hit_strip[port*STRIP_W+:STRIP_W]) == queue_late_strip[port] &&
+            int'(s_hit_bcid[port*12+:12]) == queue_late_bcid[port];
+        if (taken && match && queue_late_seen[port] < 0)
+          queue_late_seen[port] = int'(cycle_count) / XingCycles - queue_case_xing;
+      end
+    end
+  end
+
+  // Queue a run of single-strip clusters on one port, each tagged with the crossing of its
+  // release, from cycle first to cycle last of crossing xing, one in every step cycles
+  // From cycle one_layer_from the run sends every other cycle on the port's second layer only,
+  // so that it never closes the late cluster open on the first layer and stays within the
+  // hit-buffer slots of that layer.
+  function automatic void queue_run(int xing, int port, int first, int last, int step,
+                                    int one_layer_from);
+    int strip = 3 + 11 * port;
+    int layer;
+    int count = 0;
+    for (int cycle = first; cycle <= last; cycle += step) begin
+      if (cycle >= one_layer_from && (cycle - one_layer_from) % 2 == 1) continue;
+      layer = (cycle >= one_layer_from || count % 2 == 1) ? 2 * port + 1 : 2 * port;
+      send_cluster(xing + cycle / XingCycles, layer, strip, strip, XingCycles * xing + cycle);
+      strip = (strip + 7 > NUM_STRIPS - 4) ? 3 + (strip + 7) % 5 : strip + 7;
+      count++;
+    end
+  endfunction
+
+  // Send a track through one cell in crossing xing, with the first-layer cluster of each port in
+  // late_ports released at late_release cycles into the crossing and every other cluster at once
+  task automatic queue_track(int xing, int late_ports, int late_release);
+    int slope_bin = random_range(0, NUM_SLOPES - 1);
+    int bin = inner_bin(slope_bin);
+    int bin_offset = random_range(4, 28);
+    int first_strip;
+    int last_strip;
+    int mask = 0;
+    int port;
+    bit late;
+    queue_case_xing = xing;
+    for (int index = 0; index < NUM_PORTS; index++) begin
+      queue_late_strip[index] = -1;
+      queue_late_seen[index]  = -1;
+    end
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      if (!cell_cluster(layer, slope_bin, bin, bin_offset, first_strip, last_strip)) continue;
+      mask |= 1 << layer;
+      port = layer / 2;
+      late = late_ports[port] && layer % 2 == 0;
+      if (late) begin
+        queue_late_strip[port] = first_strip;
+        queue_late_bcid[port]  = bcid_of(xing);
+      end
+      send_cluster(xing, layer, first_strip, last_strip,
+                   XingCycles * xing + (late ? late_release : 1 + layer % 4));
+    end
+    $fdisplay(log_fd, "T %0d %0d %.6f %0h", xing, 32 * bin + bin_offset, slope_centre(slope_bin),
+              mask);
+    tracks_sent++;
+  endtask
+
+  // Check that every late cluster of a case went at lateness 6
+  task automatic queue_case_check(string name, int late_ports);
+    wait_xing(queue_case_xing + QueueLateness + 2);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (!late_ports[port]) continue;
+      if (queue_late_seen[port] != QueueLateness) begin
+        tb_error($sformatf(
+                 "%s: late cluster of crossing %0d on port %0d seen at lateness %0d",
+                 name,
+                 queue_case_xing,
+                 port,
+                 queue_late_seen[port]
+                 ));
+      end
+    end
+    $display("tb: %s case of crossing %0d sent, longest port stalls %0d %0d", name,
+             queue_case_xing, u_frontend.longest_stall[0], u_frontend.longest_stall[NUM_PORTS-1]);
+  endtask
+
+  // One port holds the last cluster of crossing n behind a run of later clusters while every
+  // other port sends later clusters too. The run fills the port for run_cycles cycles up to
+  // cycle 53, and the late cluster is released at late_release (cycle 54 to 62 is lateness 6).
+  task automatic queue_one_port(string name, int xing, int port, int run_cycles, int late_release,
+                                bit to_window_end);
+    int other_step = (NUM_PORTS > 2) ? 3 : 1;
+    int run_first = QueueLateness * XingCycles - run_cycles;
+    int run_last = to_window_end ? WindowCycles - 1 : QueueLateness * XingCycles - 1;
+    wait_xing(xing);
+    queue_track(xing, 1 << port, late_release);
+    queue_run(xing, port, run_first, run_last, 1, QueueLateness * XingCycles);
+    for (int other = 0; other < NUM_PORTS; other++) begin
+      if (other == port) continue;
+      queue_run(xing, other, run_first, WindowCycles - 1, other_step, WindowCycles);
+    end
+    for (int index = 0; index < NUM_PORTS; index++) u_frontend.longest_stall[index] = 0;
+    queue_case_check(name, 1 << port);
+  endtask
+
+  // Every port holds the last cluster of crossing n, each behind a run of run_cycles later
+  // clusters that ends at cycle 53
+  task automatic queue_every_port(string name, int xing, int run_cycles);
+    int run_first = QueueLateness * XingCycles - run_cycles;
+    wait_xing(xing);
+    queue_track(xing, (1 << NUM_PORTS) - 1, WindowCycles - 2);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      queue_run(xing, port, run_first, QueueLateness * XingCycles - 1, 1, WindowCycles);
+    end
+    for (int index = 0; index < NUM_PORTS; index++) u_frontend.longest_stall[index] = 0;
+    queue_case_check(name, (1 << NUM_PORTS) - 1);
+  endtask
+
+  // Test: late clusters behind later traffic within the close budget
+  // The runs are sized from the merge's fair share of one pop a cycle to stay inside the close
+  // budget of the design: with every port late, each late cluster has fewer entries ahead of it
+  // than its port's share of the pops up to cycle 87, and with one port late, fewer than the 20
+  // pops of a port served alone.
+  task automatic test_queue_budget();
+    int xing = FirstTrafficXing + 4;
+    int every_run = (NUM_PORTS > 2) ? 9 : 30;
+    int one_run = (NUM_PORTS > 2) ? 24 : 36;
+    queue_every_port("queue_budget every port", xing, every_run);
+    xing += QueueCaseSpacing;
+    queue_one_port("queue_budget port 0", xing, 0, one_run, WindowCycles - 2, 0);
+    xing += QueueCaseSpacing;
+    queue_one_port("queue_budget last port", xing, NUM_PORTS - 1, one_run, WindowCycles - 2, 0);
+    wait_xing(xing + QueueCaseSpacing);
+    expect_zero(CntLate, "LATE_HITS");
+    expect_zero(CntQueueDrops, "QUEUE_DROPS");
+    expect_zero(CntForcedCloses, "FORCED_CLOSES");
+    expect_zero(CntHitbufOverflows, "HITBUF_OVERFLOWS");
+  endtask
+
+  // Test: a late cluster behind a port held at its ready limit
+  // The port sends a cluster in every cycle until ready falls and stays at the limit, and the
+  // last cluster of crossing n is offered from cycle 54, the first cycle of lateness 6, so it
+  // is taken at the first ready cycle with the queue at the limit. Every other port sends a
+  // later cluster in every third cycle (every cycle in the small build). An accepted cluster
+  // must not be dropped.
+  task automatic test_queue_limit();
+    int xing = FirstTrafficXing + 4;
+    int run = (NUM_PORTS > 2) ? 36 : 45;
+    queue_one_port("queue_limit port 0", xing, 0, run, QueueLateness * XingCycles, 1);
+    if (u_frontend.longest_stall[0] == 0) tb_error("queue_limit: ready never fell on port 0");
+    xing += QueueCaseSpacing;
+    queue_one_port("queue_limit last port", xing, NUM_PORTS - 1, run, QueueLateness * XingCycles,
+                   1);
+    if (u_frontend.longest_stall[NUM_PORTS-1] == 0)
+      tb_error("queue_limit: ready never fell on the last port");
+    wait_xing(xing + QueueCaseSpacing);
+    expect_zero(CntLate, "LATE_HITS");
+    expect_zero(CntQueueDrops, "QUEUE_DROPS");
+    expect_zero(CntForcedCloses, "FORCED_CLOSES");
+    expect_zero(CntHitbufOverflows, "HITBUF_OVERFLOWS");
+  endtask
+
   // Read one counter
   function automatic int counter(int index);
     return int'(dut.counters[16*index+:16]);
@@ -2779,6 +2953,8 @@ module tb_top #(
       "marker_upsets": crossings = 300;
       "pairs": crossings = 190;
       "hitbuf_overflow": crossings = 120;
+      "queue_budget": crossings = 4 * QueueCaseSpacing;
+      "queue_limit": crossings = 3 * QueueCaseSpacing;
       default: crossings = 800;
     endcase
     void'($value$plusargs("crossings=%d", crossings));
@@ -2864,6 +3040,8 @@ module tb_top #(
       "pairs": fork test_pairs(); join
       "hitbuf_overflow": fork test_hitbuf_overflow(); join
       "epoch_in_flight": fork test_epoch_in_flight(); join
+      "queue_budget": fork test_queue_budget(); join
+      "queue_limit": fork test_queue_limit(); join
       "upsets", "accumulator_upsets", "dr5_upsets": begin
         fork
           test_random();
