@@ -2746,8 +2746,10 @@ module tb_top #(
     tracks_sent++;
   endtask
 
-  // Check that every late cluster of a case went at lateness 6
+  // Check that every late cluster of a case went at lateness 6, and report what the case dropped
   task automatic queue_case_check(string name, int late_ports);
+    int drops = counter(CntQueueDrops);
+    int forced = counter(CntForcedCloses);
     wait_xing(queue_case_xing + QueueLateness + 2);
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (!late_ports[port]) continue;
@@ -2763,6 +2765,9 @@ module tb_top #(
     end
     $display("tb: %s case of crossing %0d sent, longest port stalls %0d %0d", name,
              queue_case_xing, u_frontend.longest_stall[0], u_frontend.longest_stall[NUM_PORTS-1]);
+    wait_xing(queue_case_xing + QueueCaseSpacing - 2);
+    $display("tb: %s case of crossing %0d: %0d queue drops, %0d forced closes", name,
+             queue_case_xing, counter(CntQueueDrops) - drops, counter(CntForcedCloses) - forced);
   endtask
 
   // One port holds the last cluster of crossing n behind a run of later clusters while every
@@ -2798,14 +2803,14 @@ module tb_top #(
   endtask
 
   // Test: late clusters behind later traffic within the close budget
-  // The runs are sized from the merge's fair share of one pop a cycle to stay inside the close
-  // budget of the design: with every port late, each late cluster has fewer entries ahead of it
-  // than its port's share of the pops up to cycle 87, and with one port late, fewer than the 20
-  // pops of a port served alone.
+  // The runs are sized from the merge's share of one pop a cycle, counting every cluster and
+  // close marker that a port writes ahead of its late cluster, to stay inside the close budget of
+  // the design: with every port late, fewer entries per port than its share of the pops up to
+  // cycle 87, and with one port late, fewer than the 20 pops of a port served alone.
   task automatic test_queue_budget();
     int xing = FirstTrafficXing + 4;
-    int every_run = (NUM_PORTS > 2) ? 9 : 30;
-    int one_run = (NUM_PORTS > 2) ? 24 : 36;
+    int every_run = (NUM_PORTS > 2) ? 5 : 20;
+    int one_run = (NUM_PORTS > 2) ? 20 : 36;
     queue_every_port("queue_budget every port", xing, every_run);
     xing += QueueCaseSpacing;
     queue_one_port("queue_budget port 0", xing, 0, one_run, WindowCycles - 2, 0);
@@ -2818,15 +2823,17 @@ module tb_top #(
     expect_zero(CntHitbufOverflows, "HITBUF_OVERFLOWS");
   endtask
 
-  // Test: a late cluster behind a port held at its ready limit
-  // The port sends a cluster in every cycle until ready falls and stays at the limit, and the
-  // last cluster of crossing n is offered from cycle 54, the first cycle of lateness 6, so it
-  // is taken at the first ready cycle with the queue at the limit. Every other port sends a
-  // later cluster in every third cycle (every cycle in the small build). An accepted cluster
-  // must not be dropped.
+  // Test: late clusters behind more later traffic than the close budget covers
+  // In the first two cases the port sends a cluster in every cycle until ready falls and stays
+  // at the limit, and the last cluster of crossing n is offered from cycle 54, the first cycle
+  // of lateness 6, so it is taken at the first ready cycle with the queue at the limit. Every
+  // other port sends a later cluster in every third cycle (every cycle in the small build). In
+  // the third case every port is late behind a run longer than its share of the pops. No
+  // accepted cluster may be dropped.
   task automatic test_queue_limit();
     int xing = FirstTrafficXing + 4;
     int run = (NUM_PORTS > 2) ? 36 : 45;
+    int every_run = (NUM_PORTS > 2) ? 9 : 30;
     queue_one_port("queue_limit port 0", xing, 0, run, QueueLateness * XingCycles, 1);
     if (u_frontend.longest_stall[0] == 0) tb_error("queue_limit: ready never fell on port 0");
     xing += QueueCaseSpacing;
@@ -2834,6 +2841,8 @@ module tb_top #(
                    1);
     if (u_frontend.longest_stall[NUM_PORTS-1] == 0)
       tb_error("queue_limit: ready never fell on the last port");
+    xing += QueueCaseSpacing;
+    queue_every_port("queue_limit every port", xing, every_run);
     wait_xing(xing + QueueCaseSpacing);
     expect_zero(CntLate, "LATE_HITS");
     expect_zero(CntQueueDrops, "QUEUE_DROPS");
@@ -2954,7 +2963,7 @@ module tb_top #(
       "pairs": crossings = 190;
       "hitbuf_overflow": crossings = 120;
       "queue_budget": crossings = 4 * QueueCaseSpacing;
-      "queue_limit": crossings = 3 * QueueCaseSpacing;
+      "queue_limit": crossings = 4 * QueueCaseSpacing;
       default: crossings = 800;
     endcase
     void'($value$plusargs("crossings=%d", crossings));
