@@ -239,6 +239,45 @@ and both must be refused. After the second copy the test reads ``STATUS`` and
 ``EPOCH`` through the pins and expects the refusal flag and epoch 2. Random
 traffic runs in every fourth crossing throughout.
 
+The ``queue_budget`` and ``queue_limit`` tests each send three cases, 24
+crossings apart. In a case crossing n carries a track through one cell. The
+first-layer cluster of the track on a late port arrives at lateness 6, in
+crossing n + 6, behind a run of single-strip clusters of crossings n + 1 to
+n + 6 on the same port. The late cluster stays open until the window of n
+closes, so every cluster and close marker that its port writes before then
+is ahead of it in the queue. Every other layer of the track is sent at the
+start of n.
+
+=====================  ====================================================  ===========================
+Case                   Late ports and their runs                             Other ports
+=====================  ====================================================  ===========================
+``queue_budget`` 1     every port, 5 (small build 20) clusters in the        none
+                       cycles before cycle 54, late cluster in cycle 61
+``queue_budget`` 2, 3  port 0, then the last port, 20 (36) clusters in the   a cluster in every third
+                       cycles before cycle 54, late cluster in cycle 61      cycle (every cycle) from
+                                                                             the start of the run to
+                                                                             cycle 62
+``queue_limit`` 1, 2   port 0, then the last port, a cluster in every cycle  as above
+                       from cycle 18 (9) to 53 and in every other cycle to
+                       62 on its second layer, late cluster offered from
+                       cycle 54
+``queue_limit`` 3      every port, 9 (30) clusters in the cycles before      none
+                       cycle 54, late cluster in cycle 61
+=====================  ====================================================  ===========================
+
+The runs of ``queue_budget`` are sized from the merge's share of one grant a
+cycle, counting the clusters and markers written ahead of each late cluster,
+to stay inside the close budget of the design document. The runs of
+``queue_limit`` go past it. Its first two cases hold the late port at its
+ready limit, and the late cluster is taken at the first cycle with ready high
+from cycle 54 on. The interface specification states no load below which a
+late cluster behind later traffic is never dropped, so ``queue_limit``
+expects what the reference model predicts, which is no drop. Both tests fail
+unless every late cluster is transferred at lateness 6, and require no late
+hit, queue drop, forced close or hit-buffer overflow and every frame equal to
+the model. ``queue_limit`` also requires ready to fall on the late port of its
+first two cases. Each case reports its own queue drops and forced closes.
+
 Hits transferred in the crossing before a resync may be flushed before they are
 counted, so the checker accepts ``LATE_HITS`` and ``OUT_OF_WINDOW_HITS`` in a
 range for them. It also fails two cases that the interface specification does
@@ -288,6 +327,13 @@ after reset
 Burst at the end of the window (no frame lost)  ``burst``
 Flood of one port past the deadline, recovery   ``flood``
 Hits at both edges of an intercept bin          ``bin_edge``
+Late clusters at lateness 6 behind later        ``queue_budget``, both builds
+clusters on their ports, within the close
+budget, every port late or one port late with
+the others busy
+A cluster at lateness 6 behind a port held at   ``queue_limit``, both builds
+its ready limit, the other ports busy (DR-27),
+and every port late past the close budget
 Loss at Poisson mean 6 over 100,000 crossings   ``loss``, both builds, seeds 1 and 2
 Highest Poisson mean without loss in steps of   ``loss-occupancy``, small build, seed 1
 0.5 from 6
