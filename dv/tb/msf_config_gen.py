@@ -51,6 +51,8 @@ TESTS = (
     "hitbuf_overflow",
     "epoch_in_flight",
     "table_errors",
+    "queue_budget",
+    "queue_limit",
 )
 
 # Bank layout offsets
