@@ -9,6 +9,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants/table.tsv"
 HEADER = [
@@ -164,6 +165,7 @@ def run_one(row, enabled, timeout, build):
         return row["id"], "skipped", f"unit {row['unit']} not yet in CI"
     if row["status"].startswith(("waived", "equivalent")):
         return row["id"], row["status"].split(":")[0], row["status"].split(": ", 1)[-1]
+    start = time.monotonic()
     work = os.path.join(build, "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -189,20 +191,34 @@ def run_one(row, enabled, timeout, build):
         handle.write("\n".join(content))
 
     # Build, then run the catching test
+    copied = time.monotonic()
     try:
         build = run(f"make BUILD=build JOBS=2 SIM_OPT=-O0 {build_target(row['test'])}", cwd=work, timeout=timeout)
     except subprocess.TimeoutExpired:
         return row["id"], "error", "build time-out"
     if build.returncode != 0:
         return row["id"], "error", "does not build"
+    built = time.monotonic()
     try:
         test = run(f"make BUILD=build JOBS=2 SIM_OPT=-O0 {row['test']}", cwd=work, timeout=timeout)
     except subprocess.TimeoutExpired:
         return row["id"], "error", "wall-clock time-out"
+    times = f"copy {copied - start:.1f} s, build {built - copied:.0f} s ({build_split(work, row['test'])}), test {time.monotonic() - built:.0f} s"
     if test.returncode != 0:
         shutil.rmtree(work, ignore_errors=True)
-        return row["id"], "killed", row["test"]
-    return row["id"], "survived", row["test"]
+        return row["id"], "killed", f"{row['test']}; {times}"
+    return row["id"], "survived", f"{row['test']}; {times}"
+
+
+def build_split(work, test):
+    # Read Verilator's own split of its wall time
+    log = os.path.join(work, os.path.dirname(build_target(test)), "build.log")
+    with open(log) as handle:
+        match = re.search(r"Walltime [\d.]+ s \(elab=([\d.]+), cvt=([\d.]+), bld=([\d.]+)\)", handle.read())
+    if not match:
+        return "no Verilator time"
+    elab, convert, compile_ = (float(value) for value in match.groups())
+    return f"verilate {elab + convert:.0f} s, C++ {compile_:.0f} s"
 
 
 def run_all(args):
