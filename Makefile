@@ -29,13 +29,15 @@ BUILD_F_reduced := $(REDUCED_F)
 # a level given with -CFLAGS would override both. The cold file of the large
 # top-level coverage build holds one function of about 30,000 lines, which
 # takes over an hour to compile at -O1. Planted-fault runs build many copies
-# and use -O0 throughout.
+# and use -O0 throughout. SIM_FLAGS adds Verilator options to a build, such as
+# the ungrouped C++ files that let the planted-fault copies share a compile cache.
 COVERAGE ?= 0
 SIM_OPT ?= -O1
 SIM_OPT_SLOW ?= -O0
+SIM_FLAGS ?=
 VERILATOR_TB := --binary --timing --assert -Wno-fatal -Irtl --x-assign unique --x-initial unique \
                 -O2 -MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT) OPT_SLOW=$(SIM_OPT_SLOW)" \
-                --build-jobs $(JOBS)
+                --build-jobs $(JOBS) $(SIM_FLAGS)
 
 # With COVERAGE=1 the testbenches are built with line, branch and user
 # coverage under their own folder, and every run writes its own data file,

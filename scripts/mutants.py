@@ -44,11 +44,11 @@ CONTROL_WORDS = re.compile(
     r"seq|stall|busy|start|live|last|first|done|enable|en)\b|_valid|_ready|_ptr|_count|_reg\s*<=")
 
 
-def run(command, cwd=None, timeout=None):
+def run(command, cwd=None, timeout=None, env=None):
     # End the whole process group on a time-out, so that no simulator of a
     # hung copy is left running
     process = subprocess.Popen(command, cwd=cwd, shell=True, stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True, env=env)
     try:
         output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
@@ -160,21 +160,19 @@ def build_target(test):
     return f"build/top_{words[1]}/Vtb_top"
 
 
-def run_one(row, enabled, timeout, build):
-    if row["unit"] not in enabled:
-        return row["id"], "skipped", f"unit {row['unit']} not yet in CI"
-    if row["status"].startswith(("waived", "equivalent")):
-        return row["id"], row["status"].split(":")[0], row["status"].split(": ", 1)[-1]
+def run_one(row, build, cache, timeout, keep):
     start = time.monotonic()
     work = os.path.join(build, "mutants", row["id"])
+    statistics = os.path.abspath(f"{work}-ccache.log")
     shutil.rmtree(work, ignore_errors=True)
+    if os.path.exists(statistics):
+        os.remove(statistics)
     os.makedirs(work)
     for item in ("rtl", "dv", "syn", "scripts", "Makefile"):
-        source = item
-        if os.path.isdir(source):
-            shutil.copytree(source, os.path.join(work, item))
+        if os.path.isdir(item):
+            shutil.copytree(item, os.path.join(work, item))
         else:
-            shutil.copy(source, os.path.join(work, item))
+            shutil.copy(item, os.path.join(work, item))
 
     # Apply the fault to the copy
     target = os.path.join(work, row["file"])
@@ -184,30 +182,56 @@ def run_one(row, enabled, timeout, build):
     if index >= len(content) or content[index].strip() != row["old"]:
         matches = [number for number, text in enumerate(content) if text.strip() == row["old"]]
         if len(matches) != 1:
-            return row["id"], "error", "line is gone"
+            return "error", "line is gone", 0
         index = matches[0]
     content[index] = content[index].replace(row["old"], row["new"], 1)
     with open(target, "w") as handle:
         handle.write("\n".join(content))
 
-    # Build, then run the catching test
+    # Build through the shared compile cache. Ungrouped C++ files keep the
+    # files that the fault does not touch identical to those of other copies.
     copied = time.monotonic()
+    environment = dict(cache, CCACHE_STATSLOG=statistics)
+    make = "make BUILD=build JOBS=2 SIM_OPT=-O0 SIM_FLAGS='--output-groups 0'"
     try:
-        build = run(f"make BUILD=build JOBS=2 SIM_OPT=-O0 {build_target(row['test'])}", cwd=work, timeout=timeout)
+        build = run(f"{make} {build_target(row['test'])}", cwd=work, timeout=timeout, env=environment)
     except subprocess.TimeoutExpired:
-        return row["id"], "error", "build time-out"
+        return "error", "build time-out", 0
     if build.returncode != 0:
-        return row["id"], "error", "does not build"
+        return "error", "does not build", 0
+
+    # Run the catching test
     built = time.monotonic()
     try:
-        test = run(f"make BUILD=build JOBS=2 SIM_OPT=-O0 {row['test']}", cwd=work, timeout=timeout)
+        test = run(f"{make} {row['test']}", cwd=work, timeout=timeout, env=environment)
     except subprocess.TimeoutExpired:
-        return row["id"], "error", "wall-clock time-out"
-    times = f"copy {copied - start:.1f} s, build {built - copied:.0f} s ({build_split(work, row['test'])}), test {time.monotonic() - built:.0f} s"
-    if test.returncode != 0:
+        return "error", "wall-clock time-out", built - copied
+    detail = (f"{row['test']}; copy {copied - start:.1f} s, build {built - copied:.0f} s "
+              f"({build_split(work, row['test'])}, {cache_counts(statistics)}), "
+              f"test {time.monotonic() - built:.0f} s")
+    if test.returncode == 0:
+        return "survived", detail, built - copied
+    failures = [line for line in test.stdout.splitlines() if line.startswith(("FAIL", "%Error", "ERROR"))]
+    if not keep:
         shutil.rmtree(work, ignore_errors=True)
-        return row["id"], "killed", f"{row['test']}; {times}"
-    return row["id"], "survived", f"{row['test']}; {times}"
+    return "killed", f"{detail}; {failures[0][:100] if failures else 'no failure line'}", built - copied
+
+
+def cache_counts(statistics):
+    # Count the compile cache's hits and misses of one copy
+    with open(statistics) as handle:
+        results = [line.strip() for line in handle]
+    hits = sum(result in ("direct_cache_hit", "preprocessed_cache_hit") for result in results)
+    return f"{hits} cache hits, {results.count('cache_miss')} misses"
+
+
+def cache_environment(build):
+    # Keep one compile cache in the build folder for every copy
+    if not shutil.which("ccache"):
+        sys.exit("FAIL: ccache is not installed")
+    root = os.path.abspath(build)
+    return dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=os.path.join(root, "ccache"),
+                CCACHE_BASEDIR=root, CCACHE_SLOPPINESS="pch_defines,time_macros")
 
 
 def build_split(work, test):
@@ -228,16 +252,44 @@ def run_all(args):
     enabled = set(args.units.split(",")) if args.units else set()
     print(f"mutants: {len(rows)} rows, units in CI: {', '.join(sorted(enabled)) or 'none'}")
     failures = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        futures = {pool.submit(run_one, row, enabled, args.timeout, args.build): row
-                   for row in rows}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            ident, status, detail = future.result()
-            waived = row["status"].startswith(("waived", "equivalent"))
-            print(f"mutants: {ident} {row['unit']} {status} ({detail})", flush=True)
-            if status in ("survived", "error") and not waived:
-                failures += 1
+
+    # Report the rows that are not run
+    active = []
+    for row in rows:
+        status = row["status"].split(":")[0]
+        if row["unit"] not in enabled:
+            print(f"mutants: {row['id']} {row['unit']} skipped (unit {row['unit']} not yet in CI)")
+        elif status != "active":
+            print(f"mutants: {row['id']} {row['unit']} {status} ({row['status'].split(': ', 1)[-1]})")
+        else:
+            active.append(row)
+
+    # Build the first row of each test before the others, so that they find
+    # the files their fault leaves unchanged in the compile cache. Top-level
+    # tests and tests with more rows go first.
+    followers = {}
+    for row in active:
+        followers.setdefault(row["test"], []).append(row)
+    leaders = sorted((rows_of_test.pop(0) for rows_of_test in followers.values()),
+                     key=lambda row: (not row["test"].startswith("top"), -len(followers[row["test"]])))
+    ready = []
+    cache = cache_environment(args.build)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        running = {}
+        while leaders or ready or running:
+            while len(running) < args.jobs and (leaders or ready):
+                row = leaders.pop(0) if leaders else ready.pop(0)[1]
+                running[pool.submit(run_one, row, args.build, cache, args.timeout, args.keep)] = row
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                row = running.pop(future)
+                status, detail, seconds = future.result()
+                print(f"mutants: {row['id']} {row['unit']} {status} ({detail})", flush=True)
+                failures += status != "killed"
+
+                # Queue the other rows of a test behind the slowest builds
+                ready += [(seconds, other) for other in followers.pop(row["test"], [])]
+                ready.sort(key=lambda entry: -entry[0])
     if failures:
         print(f"FAIL: {failures} mutants survived or could not run")
         return 1
@@ -332,11 +384,12 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--add", action="store_true")
     run_parser = sub.add_parser("run")
-    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="copies built at once")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--only", default="")
     run_parser.add_argument("--build", default="build")
+    run_parser.add_argument("--keep", action="store_true", help="keep the copies of killed rows")
     prove_parser = sub.add_parser("prove")
     prove_parser.add_argument("id")
     prove_parser.add_argument("--timeout", type=int, default=900)
