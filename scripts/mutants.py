@@ -188,11 +188,19 @@ def run_one(row, build, cache, timeout, keep):
     with open(target, "w") as handle:
         handle.write("\n".join(content))
 
-    # Build through the shared compile cache. Ungrouped C++ files keep the
-    # files that the fault does not touch identical to those of other copies.
+    # Build through the shared compile cache. Loops stay rolled, because
+    # Verilator's unrolling of the testbench loops takes most of the conversion
+    # time of the configuration and top-level builds. Ungrouped C++ files keep
+    # those that the fault leaves alone equal to the files of other copies.
+    # A fault in the configuration unit or the top level changes the header of
+    # the flattened root class, which every file includes, so those builds
+    # keep Verilator's grouped files, which compile faster.
     copied = time.monotonic()
     environment = dict(cache, CCACHE_STATSLOG=statistics)
-    make = "make BUILD=build JOBS=2 SIM_OPT=-O0 SIM_FLAGS='--output-groups 0'"
+    flags = "--unroll-count 1"
+    if not row["test"].startswith(("top-", "unit-config-")):
+        flags += " --output-groups 0"
+    make = f"make BUILD=build JOBS=2 SIM_OPT=-O0 SIM_FLAGS='{flags}'"
     try:
         build = run(f"{make} {build_target(row['test'])}", cwd=work, timeout=timeout, env=environment)
     except subprocess.TimeoutExpired:
@@ -265,19 +273,20 @@ def run_all(args):
             active.append(row)
 
     # Build the first row of each test before the others, so that they find
-    # the files their fault leaves unchanged in the compile cache. Top-level
-    # tests and tests with more rows go first.
+    # the files their fault leaves unchanged in the compile cache. Tests with
+    # more rows go first. Each copy builds with two jobs.
     followers = {}
     for row in active:
         followers.setdefault(row["test"], []).append(row)
     leaders = sorted((rows_of_test.pop(0) for rows_of_test in followers.values()),
-                     key=lambda row: (not row["test"].startswith("top"), -len(followers[row["test"]])))
+                     key=lambda row: -len(followers[row["test"]]))
     ready = []
     cache = cache_environment(args.build)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+    workers = max(1, args.jobs // 2)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         running = {}
         while leaders or ready or running:
-            while len(running) < args.jobs and (leaders or ready):
+            while len(running) < workers and (leaders or ready):
                 row = leaders.pop(0) if leaders else ready.pop(0)[1]
                 running[pool.submit(run_one, row, args.build, cache, args.timeout, args.keep)] = row
             done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
@@ -384,7 +393,7 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--add", action="store_true")
     run_parser = sub.add_parser("run")
-    run_parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="copies built at once")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="parallel build jobs")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--only", default="")
