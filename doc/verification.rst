@@ -661,11 +661,15 @@ A planted fault is a one-line change of the RTL that a test must catch. The
 rows are kept in ``dv/mutants/table.tsv`` with the file, line, class (control
 or data), catching test, old text, new text and status of each. ``make
 mutants`` applies every active row to its own copy of the RTL under
-``mutants`` of the build folder (``BUILD``), builds the catching test at ``SIM_OPT=-O0`` and fails when
-the test still passes. A build error or a wall-clock time-out is never a kill.
-You can run chosen rows with ``scripts/mutants.py run --only``, naming their
-units with ``--units``. ``make mutants-check`` checks that the old text of
-every row is at its line and counts the rows by status and class.
+``mutants`` of the build folder (``BUILD``), builds the catching test in that
+copy and fails when the test still passes. A build error or a wall-clock
+time-out is never a kill. For each row it prints the result and the times of
+the copy, the Verilator conversion, the C++ compile and the test, with the
+compile-cache hits and misses, and for a kill the first failure line of the
+make output. You can run chosen rows with ``scripts/mutants.py run --only``,
+naming their units with ``--units``, and keep the copies of killed rows with
+``--keep``. ``make mutants-check`` checks that the old text of every row is at
+its line and counts the rows by status and class.
 
 Rows are drawn by ``scripts/mutants.py draw --add``, which lists every line
 of the named files that holds one of its fixed operators, sorts the lines into
@@ -772,6 +776,96 @@ arguments in their rows.
 
 A copy whose catching run passes its wall-clock time-out is ended with its
 whole process group, so no hung simulator is left running.
+
+Build of the copies
+~~~~~~~~~~~~~~~~~~~
+
+Every copy is built at ``SIM_OPT=-O0`` with two Verilator build jobs, and
+``make mutants`` builds ``JOBS / 2`` copies at a time. The first row of each
+test is built before the other rows of that test, the tests with more rows
+first, and the other rows follow in the order of their first row's build
+time, longest first. The script adds these Verilator options through
+``SIM_FLAGS``, which ``make test`` leaves empty:
+
+* ``--unroll-count 1`` leaves procedural loops rolled. Verilator spends most
+  of its conversion time unrolling the loops of the testbenches, 201 s of
+  229 s for the configuration unit testbench and 89 s of 130 s for the small
+  top level. With the loops rolled, the configuration unit converts in 40 s.
+  A rolled loop behaves the same but can simulate more slowly. The collector
+  unit test ran 106 s per seed instead of 27 to 30 s, and the voter test ran
+  as fast as before.
+* ``--output-groups 0`` keeps one C++ file per generated file, so that a copy
+  can take the objects of the files its fault leaves unchanged from the
+  compile cache. The configuration unit and the top-level tests keep
+  Verilator's grouped files (below).
+
+The compile cache is ccache, which Verilator's generated makefile calls
+through its ``OBJCACHE`` variable, with its folder at ``ccache`` of the build
+folder. ``.ci/run`` installs the Debian package, and ``make mutants`` fails
+when ``ccache`` is missing. ccache hashes the preprocessed source of a file,
+or in its direct mode the source and every header it reads, so an object is
+reused only when the file and all of its headers are unchanged. This was
+checked on M46 built after M45, both in the configuration unit with ungrouped
+files. Of its 80 compiles 75 missed, among them every file whose text differed
+from that of the M45 copy, and the 5 hits were files of equal text.
+
+The same check showed a limit of the cache. A fault in a unit that Verilator
+flattens into the root class can rename members in the header of that class,
+which every file includes through the precompiled header, and then nearly
+every file misses, as it did for M46. Grouped files compile the configuration
+unit testbench in 141 CPU seconds instead of 196, so the configuration unit
+and the top-level tests keep them. Their later rows still take from the cache
+the groups that their fault leaves unchanged.
+
+With these options the unfaulted RTL passed every catching test: both seeds
+of the small-build unit tests of the voter, collector, fitter, configuration
+unit, fast commands and I2C, and ``top-small-random-1`` and
+``top-small-flood-1``, each run once with ``make SIM_OPT=-O0
+SIM_FLAGS='--output-groups 0 --unroll-count 1'`` and the test's target.
+``make mutants`` does not repeat these runs, so a testbench change that fails
+only with these options would count as a kill of every row of its test. The
+failure line printed with each kill lets you check for that. Note that the
+unit test recipes end under ``pipefail`` when no line of the run log starts
+with ``PASS`` or ``FAIL``, so a kill by a bound assertion or ``$fatal`` prints
+no failure line. The test still fails.
+
+The time of each part of a row was measured on one row of each test with
+``scripts/mutants.py run --jobs 2 --only``, two rows at a time at a load
+average of about 15, once with the options and cache of ``make test`` and
+then in the ``make mutants JOBS=4`` run below:
+
+Each cell gives the conversion, C++ and test times in seconds.
+
+========================  ====  ==============  ==============  ==============
+Test                      Rows  Before          First row       A later row
+========================  ====  ==============  ==============  ==============
+``unit-config-small``     13    158, 207, 0     21, 153, 1      17, 50, 1
+                                (M45)           (M45)           (M55)
+``top-small-random-1``    9     98, 145, 1      42, 184, 1      40, 54, 1
+                                (M04)           (M04)           (M27)
+``top-small-flood-1``     2     109, 205, 3     38, 199, 5      42, 147, 4
+                                (M16)           (M16)           (M30)
+``unit-collector-small``  5     17, 149, 10     5, 85, 22       4, 8, 19
+                                (M07)           (M07)           (M21)
+``unit-voter-small``      1     18, 78, 29      10, 108, 53
+                                (M15)           (M15)
+``unit-fitter-small``     12    1, 33, 1        1, 47, 2        1, 4, 1
+                                (M01)           (M01)           (M09)
+``unit-fcmd-small``       8     1, 35, 0        0, 26, 0        0, 5, 1
+                                (M33)           (M33)           (M43)
+``unit-i2c-small``        4     0, 19, 65       0, 8, 73        0, 7, 29
+                                (M37)           (M37)           (M38)
+========================  ====  ==============  ==============  ==============
+
+The copy took at most 0.1 s per row, so every copy still holds the whole
+repository's ``rtl``, ``dv``, ``syn`` and ``scripts``. The whole ``make mutants
+JOBS=4`` took 1,931 s and passed, with 47 rows killed, five equivalent and
+two waived. Six kills (M01, M09, M60 and M63 of the fitter test, M33 and M39)
+printed no failure line, for the reason above.
+
+The simulations are not stopped at their first failure line. No killed row
+spent more than 73 s in its test, and the simulator writes its log through a
+buffered file.
 
 Coverage
 --------
@@ -956,11 +1050,16 @@ Step                            Jobs        Time
 ``make lint``                   4           91 s
 ``make elab``                   4           48 s
 ``make formal``                 ``JOBS=3``  264 s
-``make mutants``                ``JOBS=6``  2,406 s
-``make mutants-prove``          1           310 s
+``make mutants``                ``JOBS=4``  1,931 s
+``make mutants-prove``          1           429 s
 ``make test COVERAGE=1``        8           3,419 s
 ``make coverage``               1           11 s
 ==============================  ==========  ========
+
+The two planted-fault steps were measured later, side by side in one clone
+with an empty compile cache, at a load average of about 20 from other work.
+Before the changes under `Build of the copies`_, ``make mutants`` took 2,406 s
+with ``JOBS=6`` and ``make mutants-prove`` 310 s.
 
 Formal
 ------
