@@ -64,6 +64,8 @@ module tb_top #(
   localparam integer CntQueueParity = 6;
   localparam integer CntPipeParity = 7;
   localparam integer CntCellParity = 8;
+  localparam integer CntEccCorrected = 10;
+  localparam integer CntEccUncorrectable = 11;
   localparam integer CntApplies = 12;
   localparam integer CntAppliesRefused = 13;
   localparam integer CntResyncs = 14;
@@ -80,109 +82,10 @@ module tb_top #(
   localparam integer MaxJitter = 6;
   localparam integer WindowCycles = 63;
 
-  // Clock and reset
-  reg clk = 1'b0;
-  reg rst = 1'b1;
-  reg [31:0] cycle_count = '0;
+  // Clock, design and models
+  `include "msf_tb_bench.svh"
 
-  always #1389 clk = ~clk;
-
-  always @(posedge clk) begin
-    if (rst) cycle_count <= '0;
-    else cycle_count <= cycle_count + 1;
-  end
-
-  // Design ports
-  wire [NUM_PORTS-1:0] s_hit_valid;
-  wire [NUM_PORTS-1:0] s_hit_ready;
-  wire [NUM_PORTS-1:0] s_hit_layer;
-  wire [NUM_PORTS*STRIP_W-1:0] s_hit_strip;
-  wire [NUM_PORTS-1:0] s_hit_pair;
-  wire [NUM_PORTS*12-1:0] s_hit_bcid;
-  wire [NUM_PORTS*3-1:0] s_hit_bcr;
-  wire [LINK_W-1:0] m_link_data;
-  wire i2c_sda_oe;
-  wire i2c_scl;
-  wire i2c_sda;
-  wire cal_pulse;
-  wire s_fcmd_valid;
-  wire [7:0] s_fcmd_data;
-
-  msf_top #(
-      .NUM_LAYERS(NUM_LAYERS),
-      .NUM_STRIPS(NUM_STRIPS),
-      .NUM_PORTS(NUM_PORTS),
-      .NUM_SLOPES(NUM_SLOPES),
-      .NUM_BINS(NUM_BINS),
-      .NUM_SEGMENTS(NUM_SEGMENTS),
-      .LINK_W(LINK_W),
-      .HB_SLOTS(HB_SLOTS)
-  ) dut (
-      .clk(clk),
-      .rst(rst),
-      .s_hit_valid(s_hit_valid),
-      .s_hit_ready(s_hit_ready),
-      .s_hit_layer(s_hit_layer),
-      .s_hit_strip(s_hit_strip),
-      .s_hit_pair(s_hit_pair),
-      .s_hit_bcid(s_hit_bcid),
-      .s_hit_bcr(s_hit_bcr),
-      .m_link_data(m_link_data),
-      .s_fcmd_valid(s_fcmd_valid),
-      .s_fcmd_data(s_fcmd_data),
-      .i2c_scl(i2c_scl),
-      .i2c_sda(i2c_sda),
-      .i2c_sda_oe(i2c_sda_oe),
-      .i2c_addr(I2cAddress),
-      .cal_pulse(cal_pulse)
-  );
-
-  msf_frontend #(
-      .NUM_LAYERS(NUM_LAYERS),
-      .NUM_PORTS(NUM_PORTS),
-      .STRIP_W(STRIP_W)
-  ) u_frontend (
-      .clk(clk),
-      .rst(rst),
-      .cycle_count(cycle_count),
-      .s_hit_valid(s_hit_valid),
-      .s_hit_ready(s_hit_ready),
-      .s_hit_layer(s_hit_layer),
-      .s_hit_strip(s_hit_strip),
-      .s_hit_pair(s_hit_pair),
-      .s_hit_bcid(s_hit_bcid),
-      .s_hit_bcr(s_hit_bcr)
-  );
-
-  msf_i2c_controller #(
-      .TARGET_ADDRESS(I2cAddress)
-  ) u_i2c (
-      .clk(clk),
-      .rst(rst),
-      .cycle_count(cycle_count),
-      .scl(i2c_scl),
-      .sda(i2c_sda),
-      .sda_oe(i2c_sda_oe)
-  );
-
-  msf_fcmd_source u_fcmd (
-      .clk(clk),
-      .rst(rst),
-      .cycle_count(cycle_count),
-      .s_fcmd_valid(s_fcmd_valid),
-      .s_fcmd_data(s_fcmd_data)
-  );
-
-  msf_receiver #(
-      .LINK_W(LINK_W),
-      .NUM_SEGMENTS(NUM_SEGMENTS)
-  ) u_receiver (
-      .clk(clk),
-      .rst(rst),
-      .cycle_count(cycle_count),
-      .m_link_data(m_link_data)
-  );
-
+  // Upset injector
   msf_upset #(
       .NUM_LAYERS(NUM_LAYERS),
       .NUM_STRIPS(NUM_STRIPS),
@@ -315,6 +218,7 @@ module tb_top #(
 
     // Derive the geometry of physical bank 0
     max_abs_z = 0;
+    /*verilator unroll_disable*/
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
       z_pos[layer] = int'($signed(bank_byte[0][AddrZ+layer]));
       if (z_pos[layer] > max_abs_z) max_abs_z = z_pos[layer];
@@ -377,6 +281,9 @@ module tb_top #(
     bit [31:0] odd_word;
     int strip;
     int index;
+
+    // Keep the bit loop rolled, because this task is expanded at every deposit
+    /*verilator unroll_disable*/
     for (int bit_index = 0; bit_index < 32; bit_index++) begin
       strip = 64 * word + 2 * bit_index;
       even_word[bit_index] = bank_byte[bank][AddrMask+64*layer+strip/8][strip%8];
@@ -392,7 +299,12 @@ module tb_top #(
   // Deposit both banks into the configuration arrays
   task automatic load_tables();
     bit [119:0] coef_word;
+
+    // Keep the bank and layer loops rolled, because each reset of a test
+    // expands this task again
+    /*verilator unroll_disable*/
     for (int bank = 0; bank < 2; bank++) begin
+      /*verilator unroll_disable*/
       for (int layer = 0; layer < NUM_LAYERS; layer++) begin
 
         // Deposit strip masks
@@ -401,6 +313,7 @@ module tb_top #(
         end
 
         // Deposit offsets
+        /*verilator unroll_disable*/
         for (int slope = 0; slope < NUM_SLOPES; slope++) begin
           dut.u_config.u_tables.offset_mem[(bank*NUM_LAYERS+layer)*NUM_SLOPES+slope] =
               OffsetCodeW'(encode(MaxDataW'(OFFSET_W'(offset_value(bank, layer, slope))), OFFSET_W,
@@ -484,20 +397,6 @@ module tb_top #(
     deposit_byte(bank, address + 1, (value >> 8) & 'hFF);
   endtask
 
-  // Wait for the given cycle of the current reset
-  task automatic wait_cycle(int target);
-    while (int'(cycle_count) < target) @(negedge clk);
-  endtask
-
-  // Wait until just before the given crossing starts
-  task automatic wait_xing(int xing);
-    wait_cycle(XingCycles * xing - 1);
-  endtask
-
-  function automatic int current_xing();
-    return int'(cycle_count) / XingCycles;
-  endfunction
-
   // Pair that a crossing carries, after the crossing resets that the test has sent
   function automatic int bcid_of(int xing);
     return u_receiver.expected_bcid(xing);
@@ -505,14 +404,6 @@ module tb_top #(
 
   function automatic int bcr_of(int xing);
     return u_receiver.expected_bcr(xing);
-  endfunction
-
-  function automatic int random_range(int low, int high);
-    return low + int'($urandom % (high - low + 1));
-  endfunction
-
-  function automatic bit chance(int percent_times_ten);
-    return ($urandom % 1000) < percent_times_ten;
   endfunction
 
   function automatic int poisson(real mean);
@@ -1141,6 +1032,7 @@ module tb_top #(
   task automatic test_fcmd();
     int xing = 70;
     int bit_index;
+    int double_codes[4] = '{CodeBcr, CodeApply, CodeCal, CodeResync};
 
     // Send orbit marks clean, with every single-bit error and with every double-bit error
     send_command(xing, random_range(0, 8), CodeOrbit);
@@ -1199,6 +1091,17 @@ module tb_top #(
     send_command(566, 8, CodeOrbit);
     send_command(570, 8, CodeOrbit);
     send_command(571, 0, CodeOrbit);
+
+    // Send every double-bit error of the other commands, one a crossing
+    xing = 580;
+    foreach (double_codes[index]) begin
+      for (int first = 0; first < 8; first++) begin
+        for (int second = first + 1; second < 8; second++) begin
+          send_command(xing, random_range(0, 8), double_codes[index], (1 << first) | (1 << second));
+          xing++;
+        end
+      end
+    end
     $display("tb: %0d fast commands queued", command_sent.size());
 
     for (int tag = FirstTrafficXing; tag < FirstTrafficXing + crossings; tag++) begin
@@ -1955,6 +1858,50 @@ module tb_top #(
       u_upset.inject("sweep_upsets", 40, XingCycles * (FirstTrafficXing + 2),
                      XingCycles * (FirstTrafficXing + crossings - 8));
     join
+  endtask
+
+  // Flip one bit of every word of the live strip masks, offsets and coefficient sets
+  // The scrub is turned off first, so every datapath read of the run meets a single error and
+  // nothing rewrites the words or counts them.
+  task automatic flip_live_tables();
+    int index;
+    int code_bit;
+    `MSF_DEPOSIT_VOTED(dut.u_config.u_registers.u_scrub, , 1'b0)
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int word = 0; word < MASK_WORDS; word++) begin
+        index = (live_bank * NUM_LAYERS + layer) * MASK_WORDS + word;
+        code_bit = random_range(0, MaskCodeW - 1);
+        dut.u_config.u_tables.mask_even_mem[index][code_bit] =
+            ~dut.u_config.u_tables.mask_even_mem[index][code_bit];
+        code_bit = random_range(0, MaskCodeW - 1);
+        dut.u_config.u_tables.mask_odd_mem[index][code_bit] =
+            ~dut.u_config.u_tables.mask_odd_mem[index][code_bit];
+      end
+      for (int slope = 0; slope < NUM_SLOPES; slope++) begin
+        index = (live_bank * NUM_LAYERS + layer) * NUM_SLOPES + slope;
+        code_bit = random_range(0, OffsetCodeW - 1);
+        dut.u_config.u_tables.offset_mem[index][code_bit] =
+            ~dut.u_config.u_tables.offset_mem[index][code_bit];
+      end
+    end
+    for (int mask = 0; mask < NUM_MASKS; mask++) begin
+      index = live_bank * NUM_MASKS + mask;
+      code_bit = random_range(0, CoefCodeW - 1);
+      dut.u_config.u_coef.u_coef_ram.mem[index][code_bit] =
+          ~dut.u_config.u_coef.u_coef_ram.mem[index][code_bit];
+    end
+    $display("tb: scrub off, one bit flipped in every live table word in crossing %0d phase %0d",
+             current_xing(), cycle_count % XingCycles);
+  endtask
+
+  // Test: tracks and noise read through live tables that hold a single error in every word
+  task automatic test_table_errors();
+    flip_live_tables();
+    for (int xing = FirstTrafficXing; xing < FirstTrafficXing + crossings; xing++) begin
+      wait_xing(xing);
+      random_crossing(xing, 0, 0);
+      if (xing % 3 == 0) send_track(xing, NUM_LAYERS / 4, 0, 1);
+    end
   endtask
 
   // Check the ports in reset and during initialization in the register and reset tests
@@ -2779,6 +2726,7 @@ module tb_top #(
       "marker_upsets": crossings = 300;
       "pairs": crossings = 190;
       "hitbuf_overflow": crossings = 120;
+      "table_errors": crossings = 300;
       default: crossings = 800;
     endcase
     void'($value$plusargs("crossings=%d", crossings));
@@ -2864,6 +2812,12 @@ module tb_top #(
       "pairs": fork test_pairs(); join
       "hitbuf_overflow": fork test_hitbuf_overflow(); join
       "epoch_in_flight": fork test_epoch_in_flight(); join
+      "table_errors": begin
+        fork test_table_errors(); join
+        expect_no_votes();
+        expect_zero(CntEccCorrected, "ECC_CORRECTED");
+        expect_zero(CntEccUncorrectable, "ECC_UNCORRECTABLE");
+      end
       "upsets", "accumulator_upsets", "dr5_upsets": begin
         fork
           test_random();

@@ -2,7 +2,7 @@
 
 TOP_BUILDS := large small reduced
 TOP_SOURCES := $(wildcard rtl/*.v) $(wildcard rtl/*.vh) $(wildcard rtl/*.f) $(REDUCED_F) \
-               $(wildcard dv/tb/*.sv) $(wildcard dv/checkers/*.sv) dv/tb/tb_files.f
+               $(wildcard dv/tb/*.sv) $(wildcard dv/tb/*.svh) $(wildcard dv/checkers/*.sv) dv/tb/tb_files.f
 TOP_PARAMS_large :=
 TOP_PARAMS_small := $(SMALL_PARAMS)
 TOP_PARAMS_reduced := $(REDUCED_PARAMS)
@@ -52,6 +52,7 @@ TOP_TESTS := \
   large:pairs:1 small:pairs:1 \
   large:hitbuf_overflow:1 small:hitbuf_overflow:1 \
   large:epoch_in_flight:1 small:epoch_in_flight:1 \
+  large:table_errors:1 small:table_errors:1 \
   reduced:random:1 reduced:upsets:1
 
 # Full-size runs, as build:test:seed:crossings
@@ -104,8 +105,17 @@ $(foreach run,$(TOP_LOSS_TESTS) $(TOP_EFFICIENCY_TESTS),$(eval $(call TOP_RUN_RU
 # Runs that fail today or have not yet been seen to finish, each listed in
 # the README's known issues. make test-known runs them and reports each one
 # without failing.
-TOP_KNOWN_FAILING := large:pairs:1 large:epoch_in_flight:1
-TOP_CI_TESTS := $(filter-out $(TOP_KNOWN_FAILING),$(TOP_TESTS))
+TOP_KNOWN_FAILING := large:pairs:1 large:epoch_in_flight:1 large:table_errors:1
+
+# Runs of more than about 100 s of simulation, longest first. make starts the
+# runs of test-top in list order, so these go ahead of the short ones.
+TOP_LONG_TESTS := \
+  large:regs:1 small:regs:1 large:reset_ports:1 large:reset_alone:1 \
+  large:epoch_double:1 small:reset_ports:1 large:epoch_rewrite:1 \
+  large:epoch_partial:1 small:reset_alone:1 small:epoch_double:1 \
+  small:epoch_rewrite:1 small:epoch_partial:1 large:i2c_upsets:1 small:i2c_upsets:1
+TOP_CI_TESTS := $(filter-out $(TOP_KNOWN_FAILING),\
+                  $(filter $(TOP_TESTS),$(TOP_LONG_TESTS)) $(filter-out $(TOP_LONG_TESTS),$(TOP_TESTS)))
 
 test-top: $(foreach run,$(TOP_CI_TESTS),top-$(call top_name,$(run)))
 	@echo "test-top: all passed"
