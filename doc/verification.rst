@@ -1172,7 +1172,9 @@ Step                            Jobs        Time
 The two planted-fault steps were measured later, side by side in one clone
 with an empty compile cache, at a load average of about 20 from other work.
 Before the changes under `Build of the copies`_, ``make mutants`` took 2,406 s
-with ``JOBS=6`` and ``make mutants-prove`` 310 s.
+with ``JOBS=6`` and ``make mutants-prove`` 310 s. Both were measured on the
+RTL and table as they stood before the later changes of the intake and merge
+units, and have not been run again since.
 
 Formal
 ------
