@@ -9,6 +9,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants/table.tsv"
 HEADER = [
@@ -43,11 +44,11 @@ CONTROL_WORDS = re.compile(
     r"seq|stall|busy|start|live|last|first|done|enable|en)\b|_valid|_ready|_ptr|_count|_reg\s*<=")
 
 
-def run(command, cwd=None, timeout=None):
+def run(command, cwd=None, timeout=None, env=None):
     # End the whole process group on a time-out, so that no simulator of a
     # hung copy is left running
     process = subprocess.Popen(command, cwd=cwd, shell=True, stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True, env=env)
     try:
         output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
@@ -159,20 +160,19 @@ def build_target(test):
     return f"build/top_{words[1]}/Vtb_top"
 
 
-def run_one(row, enabled, timeout, build):
-    if row["unit"] not in enabled:
-        return row["id"], "skipped", f"unit {row['unit']} not yet in CI"
-    if row["status"].startswith(("waived", "equivalent")):
-        return row["id"], row["status"].split(":")[0], row["status"].split(": ", 1)[-1]
+def run_one(row, build, cache, timeout, keep):
+    start = time.monotonic()
     work = os.path.join(build, "mutants", row["id"])
+    statistics = os.path.abspath(f"{work}-ccache.log")
     shutil.rmtree(work, ignore_errors=True)
+    if os.path.exists(statistics):
+        os.remove(statistics)
     os.makedirs(work)
     for item in ("rtl", "dv", "syn", "scripts", "Makefile"):
-        source = item
-        if os.path.isdir(source):
-            shutil.copytree(source, os.path.join(work, item))
+        if os.path.isdir(item):
+            shutil.copytree(item, os.path.join(work, item))
         else:
-            shutil.copy(source, os.path.join(work, item))
+            shutil.copy(item, os.path.join(work, item))
 
     # Apply the fault to the copy
     target = os.path.join(work, row["file"])
@@ -182,27 +182,75 @@ def run_one(row, enabled, timeout, build):
     if index >= len(content) or content[index].strip() != row["old"]:
         matches = [number for number, text in enumerate(content) if text.strip() == row["old"]]
         if len(matches) != 1:
-            return row["id"], "error", "line is gone"
+            return "error", "line is gone", 0
         index = matches[0]
     content[index] = content[index].replace(row["old"], row["new"], 1)
     with open(target, "w") as handle:
         handle.write("\n".join(content))
 
-    # Build, then run the catching test
+    # Build through the shared compile cache. Loops stay rolled, because
+    # Verilator's unrolling of the testbench loops takes most of the conversion
+    # time of the configuration and top-level builds. Ungrouped C++ files keep
+    # those that the fault leaves alone equal to the files of other copies.
+    # A fault in the configuration unit or the top level changes the header of
+    # the flattened root class, which every file includes, so those builds
+    # keep Verilator's grouped files, which compile faster.
+    copied = time.monotonic()
+    environment = dict(cache, CCACHE_STATSLOG=statistics)
+    flags = "--unroll-count 1"
+    if not row["test"].startswith(("top-", "unit-config-")):
+        flags += " --output-groups 0"
+    make = f"make BUILD=build JOBS=2 SIM_OPT=-O0 SIM_FLAGS='{flags}'"
     try:
-        build = run(f"make BUILD=build JOBS=2 SIM_OPT=-O0 {build_target(row['test'])}", cwd=work, timeout=timeout)
+        build = run(f"{make} {build_target(row['test'])}", cwd=work, timeout=timeout, env=environment)
     except subprocess.TimeoutExpired:
-        return row["id"], "error", "build time-out"
+        return "error", "build time-out", 0
     if build.returncode != 0:
-        return row["id"], "error", "does not build"
+        return "error", "does not build", 0
+
+    # Run the catching test
+    built = time.monotonic()
     try:
-        test = run(f"make BUILD=build JOBS=2 SIM_OPT=-O0 {row['test']}", cwd=work, timeout=timeout)
+        test = run(f"{make} {row['test']}", cwd=work, timeout=timeout, env=environment)
     except subprocess.TimeoutExpired:
-        return row["id"], "error", "wall-clock time-out"
-    if test.returncode != 0:
+        return "error", "wall-clock time-out", built - copied
+    detail = (f"{row['test']}; copy {copied - start:.1f} s, build {built - copied:.0f} s "
+              f"({build_split(work, row['test'])}, {cache_counts(statistics)}), "
+              f"test {time.monotonic() - built:.0f} s")
+    if test.returncode == 0:
+        return "survived", detail, built - copied
+    failures = [line for line in test.stdout.splitlines() if line.startswith(("FAIL", "%Error", "ERROR"))]
+    if not keep:
         shutil.rmtree(work, ignore_errors=True)
-        return row["id"], "killed", row["test"]
-    return row["id"], "survived", row["test"]
+    return "killed", f"{detail}; {failures[0][:100] if failures else 'no failure line'}", built - copied
+
+
+def cache_counts(statistics):
+    # Count the compile cache's hits and misses of one copy
+    with open(statistics) as handle:
+        results = [line.strip() for line in handle]
+    hits = sum(result in ("direct_cache_hit", "preprocessed_cache_hit") for result in results)
+    return f"{hits} cache hits, {results.count('cache_miss')} misses"
+
+
+def cache_environment(build):
+    # Keep one compile cache in the build folder for every copy
+    if not shutil.which("ccache"):
+        sys.exit("FAIL: ccache is not installed")
+    root = os.path.abspath(build)
+    return dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=os.path.join(root, "ccache"),
+                CCACHE_BASEDIR=root, CCACHE_SLOPPINESS="pch_defines,time_macros")
+
+
+def build_split(work, test):
+    # Read Verilator's own split of its wall time
+    log = os.path.join(work, os.path.dirname(build_target(test)), "build.log")
+    with open(log) as handle:
+        match = re.search(r"Walltime [\d.]+ s \(elab=([\d.]+), cvt=([\d.]+), bld=([\d.]+)\)", handle.read())
+    if not match:
+        return "no Verilator time"
+    elab, convert, compile_ = (float(value) for value in match.groups())
+    return f"verilate {elab + convert:.0f} s, C++ {compile_:.0f} s"
 
 
 def run_all(args):
@@ -212,16 +260,45 @@ def run_all(args):
     enabled = set(args.units.split(",")) if args.units else set()
     print(f"mutants: {len(rows)} rows, units in CI: {', '.join(sorted(enabled)) or 'none'}")
     failures = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        futures = {pool.submit(run_one, row, enabled, args.timeout, args.build): row
-                   for row in rows}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            ident, status, detail = future.result()
-            waived = row["status"].startswith(("waived", "equivalent"))
-            print(f"mutants: {ident} {row['unit']} {status} ({detail})", flush=True)
-            if status in ("survived", "error") and not waived:
-                failures += 1
+
+    # Report the rows that are not run
+    active = []
+    for row in rows:
+        status = row["status"].split(":")[0]
+        if row["unit"] not in enabled:
+            print(f"mutants: {row['id']} {row['unit']} skipped (unit {row['unit']} not yet in CI)")
+        elif status != "active":
+            print(f"mutants: {row['id']} {row['unit']} {status} ({row['status'].split(': ', 1)[-1]})")
+        else:
+            active.append(row)
+
+    # Build the first row of each test before the others, so that they find
+    # the files their fault leaves unchanged in the compile cache. Tests with
+    # more rows go first. Each copy builds with two jobs.
+    followers = {}
+    for row in active:
+        followers.setdefault(row["test"], []).append(row)
+    leaders = sorted((rows_of_test.pop(0) for rows_of_test in followers.values()),
+                     key=lambda row: -len(followers[row["test"]]))
+    ready = []
+    cache = cache_environment(args.build)
+    workers = max(1, args.jobs // 2)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        running = {}
+        while leaders or ready or running:
+            while len(running) < workers and (leaders or ready):
+                row = leaders.pop(0) if leaders else ready.pop(0)[1]
+                running[pool.submit(run_one, row, args.build, cache, args.timeout, args.keep)] = row
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                row = running.pop(future)
+                status, detail, seconds = future.result()
+                print(f"mutants: {row['id']} {row['unit']} {status} ({detail})", flush=True)
+                failures += status != "killed"
+
+                # Queue the other rows of a test behind the slowest builds
+                ready += [(seconds, other) for other in followers.pop(row["test"], [])]
+                ready.sort(key=lambda entry: -entry[0])
     if failures:
         print(f"FAIL: {failures} mutants survived or could not run")
         return 1
@@ -316,11 +393,12 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--add", action="store_true")
     run_parser = sub.add_parser("run")
-    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="parallel build jobs")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--only", default="")
     run_parser.add_argument("--build", default="build")
+    run_parser.add_argument("--keep", action="store_true", help="keep the copies of killed rows")
     prove_parser = sub.add_parser("prove")
     prove_parser.add_argument("id")
     prove_parser.add_argument("--timeout", type=int, default=900)
