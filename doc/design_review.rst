@@ -19,7 +19,9 @@ DR-26 was found by reading the voter RTL after the stage checks were added.
 DR-27 and DR-28 came from the review of strip pairs on the hit ports, which
 were added because the small build's two ports could not meet the loss target
 at one strip a cycle. DR-29 was found by two top-level tests that failed
-after the pairs were added, and changed the close rule of the merge.
+after the pairs were added, and changed the close rule of the merge. DR-30
+was found by tracing one of the two top-level runs that still failed, and
+has no fix yet.
 
 .. list-table::
    :header-rows: 1
@@ -358,3 +360,21 @@ after the pairs were added, and changed the close rule of the merge.
        both builds, and the merge checker's assertion that a normal close
        follows a cycle in which every port held or drained a marker. The
        merge unit test drives no drained report.
+   * - DR-30
+     - Large build, every port busy. The last cluster of crossing 117 is
+       sent six crossings late and written behind 17 entries of later
+       crossings on its port, while the merge grants a cluster in every
+       cycle from crossing 117 to 133 and serves the ports round robin
+       until the markers of 117 are written. The cluster is still queued
+       at the vote deadline (``pairs``, seed 1).
+     - serious
+     - Not fixed. A grant that serves first the ports holding a cluster of
+       the next open crossing, then the ports that have not reached it,
+       then any port, from a registered mask, was built and run. It made
+       the run worse (5 forced closes and 5 drops instead of 3 and 4),
+       because a crossing gains the preference only when the one before it
+       closes, so one crossing that runs to its deadline leaves the next a
+       few cycles, and it cost 10 ps on the merge's worst path. The close
+       budget is three pops short for one port at the ready limit, so the
+       limit stays at 20.
+     - ``pairs`` in the large build, listed as failing.

@@ -148,7 +148,8 @@ Unless a row names an earlier revision, it was measured on this revision.
 | --- | --- | --- | --- |
 | Latency | segment of crossing n in the frame of n + 14 | every frame of every top-level test, checked by the receiver model and the reference model | `make test`, `make loss` |
 | Loss, small build, with strip pairs | no hit lost at Poisson mean 6 over 100,000 crossings, with I2C shadow writes | seed 1: 1,197,800 strips in 798,840 transfers (398,960 pairs), none late by port bandwidth or sent late, 0 late and 0 out-of-window hits, 0 queue drops, forced closes and hit-buffer overflows, all 101,802 frames equal to the model, worst fit 0.429 LSB; seed 2: 1,201,795 strips, the same zeros and frames. No hit is lost, but each run holds one port's ready low for one cycle (port 1 in seed 1, port 0 in seed 2), which the run's own check fails (fails, see known issues) | `make loss`, model figures from `dv/model/msf_check.py` on the run logs |
-| Loss, large build, with strip pairs | as above | seed 1 passes: 1,200,725 strips in 800,823 transfers (399,902 pairs), none late by port bandwidth or sent late, 0 late and 0 out-of-window hits, 0 queue drops and forced closes, no port held back, all 101,802 frames equal to the model, worst fit 0.524 LSB slope and 0.500 LSB intercept; seed 2 had not finished | `make loss` (`top-large-loss-1-full`) |
+| Loss, large build, with strip pairs | as above | seed 1 passes: 1,200,725 strips in 800,823 transfers (399,902 pairs), none late by port bandwidth or sent late, 0 late and 0 out-of-window hits, 0 queue drops and forced closes, no port held back, all 101,802 frames equal to the model, worst fit 0.524 LSB slope and 0.500 LSB intercept; seed 2 passes: 1,198,579 strips in 798,797 transfers (399,782 pairs), the same zeros, no port held back, all 101,802 frames equal to the model, worst fit 0.524 LSB slope and 0.500 LSB intercept (RTL before the queue-entry field macros and the merge's four-bit vote count) | `make loss` (`top-large-loss-1-full`, `top-large-loss-2-full`) |
+| Loss margin, small build | highest Poisson mean in steps of 0.5 at which seed 1 loses nothing | `make loss-occupancy` reports none, because its first step (mean 6) fails the run's own check on the one-cycle ready hold above. At mean 6.5 (run by hand) 8 strips are sent late, 25 clusters are dropped and 22 crossings force-closed, with 1,448 vote-stall cycles. Counting lost hits alone, the margin is below 0.5 (RTL before the queue-entry field macros) | `make loss-occupancy` |
 | Efficiency, large build (before the strip-pair intake) | at least 98% | 100.00% (10,000 of 10,000 tracks) | `make efficiency` |
 | Efficiency, small build (before the strip-pair intake) | at least 98% | 99.36% (9,936 of 10,000 tracks) | `make efficiency` |
 | Fit accuracy (before the strip-pair intake) | within 1 LSB of NumPy | worst 0.525 LSB slope, 0.500 LSB intercept over 88,072 segments of both builds | `make efficiency`, `make loss` |
@@ -157,11 +158,11 @@ Unless a row names an earlier revision, it was measured on this revision.
 | Formal proofs | the four invariants at 4 slopes by 8 intercepts | voted register corrects one upset copy in a cycle, unbounded (widths 1, 8, 13); one whole frame per crossing slot with its crossing's segment count and the alignment slots after reset and resync, unbounded by 4-induction (small build); no bank that a live crossing uses is written or copied into, and every crossing and frame header keeps the bank and epoch of its start, with applies, refused applies, resyncs and resets arriving freely, unbounded by 4-induction (4 layers, 4 slopes); every Hough cell read and written equals the accepted votes of its crossing, from reset with resyncs arriving freely and closes paced by the crossing schedule, unbounded by 5-induction for each of 4 lanes (8 bins), including saturation, forwarding at distances one and two and the sweep before a tag returns, every cover reached within 75 cycles; 485 s with `JOBS=2` on a loaded machine (555 s of CPU) | `make formal` |
 | Synthesis, large build (RTL at the start of this revision's work, before the drain close, the fitter's closed flag, the counter-event module and the reduced-size fixes) | 360 MHz on ASAP7 | 1,104,791 cells, 118,470 flops, 136 macros, worst setup slack +759 ps at the slow corner before placement, 0 of 128,720 endpoints failing; the worst endpoints are in the configuration unit's register read (41 to 44 logic levels); 2 h 10 min of Yosys on a loaded machine | `make synth` |
 | Synthesis, small build | 360 MHz on ASAP7 | not run on this revision: a run was started and stopped after an hour of Yosys to free the machine | `make synth-small` |
-| Synthesis, reduced build (before the offset check-bit and counter-index fixes) | flow input for the gate-level test | 218,243 cells, 32,272 flops after flattening, 1,745 s; not timed | `make pnr-synth` |
+| Synthesis, reduced build (RTL before the queue-entry field macros and the merge's four-bit vote count) | flow input for the gate-level test | 221,879 cells, 506,408 gates and 33,013 flops after flattening, 1,829 s with one core; not timed | `make pnr-synth` |
 | Layout, unit by unit at the reduced sizes | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 360 MHz, with minimum and maximum delays on every port | see the table below: 5 of 13 units pass, 8 units have no finished layout | `make pnr` |
-| Gate-level reset, reduced build (netlist before the strip-mask address fix) | synthesized netlist, started from X in Icarus, leaves reset with every control output known | `s_hit_ready`, `m_link_data`, `i2c_sda_oe` and `cal_pulse` known in all 2,000 cycles after 8 cycles of reset | `make gl-reset` |
-| Gate-level top-level test, reduced build (netlist before the offset check-bit and counter-index fixes) | synthesized netlist passes one top-level test against the reference model | 39,453 crossings (15,045 with traffic), all 39,375 data frames equal to the model and to the RTL run, 122 s of simulation; fails on one register read, of `PAIRS_AT_LAST_STRIP`, which returned `LATE_HITS` in every build until the counter-index fix (see known issues); the netlist has not been synthesized again since | `make gl-test` |
-| Same test on the RTL | as above | 39,453 crossings (15,045 with traffic), 39,375 data frames compared, 50 register reads and 15 counters compared, all equal to the model, 5 s of simulation | `make gl-test-rtl` |
+| Gate-level reset, reduced build (netlist of the row above) | synthesized netlist, started from X in Icarus, leaves reset with every control output known | `s_hit_ready`, `m_link_data`, `i2c_sda_oe` and `cal_pulse` known in all 2,000 cycles after 8 cycles of reset, strip-pair inputs tied low | `make gl-reset` |
+| Gate-level top-level test, reduced build (netlist of the row above) | synthesized netlist passes one top-level test against the reference model | seed 1 passes: 39,453 crossings (15,045 with traffic), all 39,375 data frames, 50 register reads and 15 counters equal to the model, run log identical to the RTL run, 168 s of simulation after a 1,241 s testbench build with `JOBS=2`; seed 2 passes too (39,371 frames) and matches the RTL | `make gl-test`, `make gl-test GL_TEST_SEED=2` |
+| Same test on the RTL | as above | the same figures, 4 to 11 s of simulation | `make gl-test-rtl` |
 
 Layout of each unit at the reduced sizes (`make pnr`, slacks in ps after
 routing, no unrouted net in any finished row):
@@ -192,39 +193,64 @@ reports them without failing. Nothing here fails CI.
   closes (crossings 117, 121 and 122) and 4 queue drops, so 3 frames differ
   from the reference model. Those crossings carry cluster-width-1 traffic
   after the apply of crossing 110 together with background tracks. A trace
-  found no lost vote cycle: the merge grants a cluster in every cycle from
-  crossing 117 to 133, so this is the overload described below, which the
-  reference model does not predict. The small run passes.
+  found every cycle from crossing 117 to 133 granted, about 156 clusters in
+  168 vote cycles, and the last cluster of crossing 117 (sent six crossings
+  late) written behind 17 entries of later crossings, so it is still queued
+  at its vote deadline. A grant that serves first the ports still holding a
+  cluster of the oldest open crossing was built and run (DR-30 in
+  `doc/design_review.rst` keeps the case) and made this run worse, 5 forced
+  closes and 5 drops, because a crossing gains the preference only once the
+  one before it closes, so one crossing that runs to its deadline starves
+  the next. It also cost 10 ps on the merge's worst path before placement.
+  It was not taken. The small run passes.
 - `large:epoch_in_flight:1` fails (`TOP_KNOWN_FAILING`, never passed): 7
-  forced closes and 42 queue drops where the model expects none, and one
-  candidate overflow fewer than the model. The small run passes. It was not
-  traced. Like `pairs`, it sends bursts of cluster-width-1 traffic after an
-  apply, which fits the overload described below.
+  forced closes (crossings 104, 105, 108, 198 and 201 among them) and 42
+  queue drops where the model expects none. Its narrow bank (cluster width
+  1) gets whole tracks in the first crossings of the new epoch, so crossings
+  101 to 108 carry 128 clusters and 197 to 204 carry 157. An offline
+  earliest-deadline schedule of those clusters at their earliest arrival,
+  at one vote a cycle, still misses crossings 104, 105, 108 and 204, so no
+  grant order can serve it. The stimulus is beyond what the interface
+  specification promises (Queue overflow) and must be changed, while the
+  test still compares frames. The small run passes.
+- `large:table_errors:1` fails (`TOP_KNOWN_FAILING`, never passed): with a
+  single error in every live mask word, offset and coefficient set and the
+  scrub off, 35 clusters are dropped and 12 crossings force-closed from
+  about crossing 315, and 12 frames differ. Every frame before matches. The
+  small run passes. Whether the table errors or the large build's overload
+  under the test's traffic cause it has not been settled.
+- `large:queue_limit:1` and `small:queue_limit:1` fail (`TOP_KNOWN_FAILING`,
+  never passed) in their third case only: every port holds 30 (small) or 9
+  (large) single-strip clusters of crossings 118 to 122 and then sends one
+  cluster of a track in crossing 117 at lateness 6, and 2 clusters are
+  dropped and one crossing force-closed. That case lies past the close
+  budget of `doc/design.rst`, and `doc/interface.rst` (Queue overflow)
+  states no load for late clusters behind later traffic, so the model
+  expects no drop. `queue_budget`, the cases inside the budget, passes in
+  both builds.
 - In the large build a cluster sent late on a port, queued behind more than
   about five entries while every port is busy, is dropped at its vote
   deadline even when the total load is below one cluster per cycle, because
-  the merge serves the port queues round robin and not by deadline. A trace
-  of `large:pairs:1` showed every cycle from crossing 117 to 133 granted,
-  about 156 clusters in 168 vote cycles, and the last cluster of crossing
-  117 (sent six crossings late) written behind 17 entries of later
-  crossings. `doc/design.rst` (Close budget) counts such traffic as overload,
-  but `doc/interface.rst` (Queue overflow) promises only no drop at the loss
+  each port's queue is a FIFO that the merge serves round robin.
+  `doc/design.rst` (Close budget) counts such traffic as overload, but
+  `doc/interface.rst` (Queue overflow) promises only no drop at the loss
   target's occupancy and does not state that limit.
-- `c_apply_six_in_flight` is reached in the small build only, so
-  `dv/coverage/known_missed.tsv` lists it for the large build, where
-  `epoch_in_flight` is in `TOP_KNOWN_FAILING` (see above).
-  The requirement's sequence (an apply with six crossings in flight, then a
-  second apply refused before the drain completes) has no single cover
-  point; `epoch_in_flight` makes both, and the points count them apart.
-  `c_fcmd_corrected` and `c_fcmd_double_dropped` are single points, not one
-  per command, the only datapath-correction point is the voter's offset
-  read, and `c_apply_refused_drain` does not look at the `STATUS` flag.
+- `c_apply_six_in_flight` and `c_apply_six_then_refused` are listed as
+  missed for the large build in `dv/coverage/known_missed.tsv`, because
+  their own test, `epoch_in_flight`, fails there. The large `fcmd` run
+  reaches both by chance.
+- `c_fcmd_double_dropped_*` count a double error only when it lies two bits
+  from exactly one command's codeword (10 of the 28 two-bit errors of each
+  command), because the decoder cannot tell which command the others came
+  from. The fitter's offset read has no cover point of its own, and
+  `c_mask_read_corrected` reads the intake and mask-decoder signals by
+  hierarchical name.
 - `make loss` fails in the small build on the run's own check that no
   port's ready is ever held low: each seed holds one port for one cycle in
   100,000 crossings. No hit is lost, nothing is dropped or force-closed and
   every frame matches the model. The ready limit is 20 owed entries since
-  the drain close (below). `make loss-occupancy` was not run with pairs.
-  The large build passes seed 1, and its seed 2 has not finished.
+  the drain close (below). `make loss-occupancy` stops at the first run that
+  fails any check, so it reports no mean. The large build passes both seeds.
 - The ready limit of a port is 20 owed entries since the merge closes a
   crossing on the ports' drain reports (DR-29 in `doc/design_review.rst`).
   `doc/design.rst` gives the close budget: 20 pop cycles from cycle 68 to
@@ -236,9 +262,8 @@ reports them without failing. Nothing here fails CI.
   the round-robin grant to `head_pop`, which runs from an input straight to
   an output and so gets the 20% of the period that the two port budgets
   leave. Its earlier failing path from `seq` was removed by registering the
-  forced-close decision a phase early. The merge's per-cycle vote count is
-  3 bits for 8 voted registers, so eight corrections in one cycle would
-  read as 0.
+  forced-close decision a phase early. Its per-cycle vote count is now 4
+  bits, and the merge has not been laid out again since.
 - Unit layouts not finished: the configuration unit elaborates at 64
   strips since the strip-mask address change but has not been laid out, the
   voter reached clock-tree synthesis (+293 ps at WC) and was stopped in
@@ -256,12 +281,12 @@ reports them without failing. Nothing here fails CI.
   read (+759 ps, 41 to 44 levels). The voter's worst path starts at one
   merge output bit whose voting gate drives all 64 lanes (688 ps before
   placement, +1,078 ps slack), which is not yet copied per lane group.
-- The reduced build's `make pnr-synth` netlist and its `make gl-reset` run
-  predate three fixes at that size: the strip-mask address of a 64-strip
-  layer, the offset decoder's single error in a check bit past the last data
-  position, which it took as a double error, and the counter index (below).
-  `make gl-test-rtl` passes on this revision's RTL, `make gl-test` has not
-  been run on a new netlist.
+- The netlist of `make gl-test` and `make gl-reset` was synthesized from
+  the RTL before the queue-entry field macros and the merge's four-bit vote
+  count. Neither check injects upsets, so the offset decoder's check-bit
+  path is not exercised at gate level, and the run has no pair at the last
+  strip, so the `PAIRS_AT_LAST_STRIP` read compares zero with zero (it still
+  tells the index apart from `LATE_HITS`, which reads 199).
 - A read of `PAIRS_AT_LAST_STRIP` (0x8140) returned `LATE_HITS` in every
   build, because the configuration unit decoded five bits of the counter
   index. The port-only gate-level test found it, the index is six bits now,
