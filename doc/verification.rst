@@ -1440,8 +1440,9 @@ Proof           Checker and assertions                Run in
                 ``a_header_epoch``
 ``voter``       ``msf_voter_cell_checker``:           voter unit test, both builds,
                 ``a_vote_reaches_cell``,              and every top-level test, run
-                ``a_no_other_vote``, ``a_cell_read``, so far in the runs below
-                ``a_forward_one``, ``a_forward_two``
+                ``a_no_other_vote``,                  so far in the runs below
+                ``a_cell_read``, ``a_forward_one``,
+                ``a_forward_two``
 ==============  ====================================  ==================================
 
 ``a_live_bank_written`` checks the write enables of the tables, the
