@@ -213,12 +213,19 @@ reports them without failing. Nothing here fails CI.
   grant order can serve it. The stimulus is beyond what the interface
   specification promises (Queue overflow) and must be changed, while the
   test still compares frames. The small run passes.
-- `large:table_errors:1` fails (`TOP_KNOWN_FAILING`, never passed): with a
-  single error in every live mask word, offset and coefficient set and the
-  scrub off, 35 clusters are dropped and 12 crossings force-closed from
-  about crossing 315, and 12 frames differ. Every frame before matches. The
-  small run passes. Whether the table errors or the large build's overload
-  under the test's traffic cause it has not been settled.
+- `large:table_errors:1` fails (`TOP_KNOWN_FAILING`, never passed): 12
+  forced closes and 35 queue drops from crossing 315, so 12 frames differ
+  from the reference model. The test offers about 7 clusters per crossing
+  (its random traffic plus a track every third crossing), more than the 6.75
+  that the voter takes once its sweep credit reaches its limit (the voter
+  item below). A trace with monitors in the testbench found the credit full
+  in crossing 312, two or three vote stalls per crossing from then on and
+  the queues growing to 44 entries. The same traffic with the tables left
+  clean fails identically, and with the credit held below its limit it
+  passes, so the table errors play no part. The load is beyond the loss
+  target's occupancy that `doc/interface.rst` (Queue overflow) promises. The
+  sweep reserves one cycle in four, twice what it needs, and
+  `doc/interface.rst` does not state the sustained limit.
 - `large:queue_limit:1` and `small:queue_limit:1` fail (`TOP_KNOWN_FAILING`,
   never passed) in their third case only: every port holds 30 (small) or 9
   (large) single-strip clusters of crossings 118 to 122 and then sends one
