@@ -242,10 +242,11 @@ reports them without failing. Nothing here fails CI.
   `doc/design.rst` (Close budget) counts such traffic as overload, but
   `doc/interface.rst` (Queue overflow) promises only no drop at the loss
   target's occupancy and does not state that limit.
-- `c_apply_six_in_flight` and `c_apply_six_then_refused` are listed as
-  missed for the large build in `dv/coverage/known_missed.tsv`, because
-  their own test, `epoch_in_flight`, fails there. The large `fcmd` run
-  reaches both by chance.
+- In the large build `c_apply_six_in_flight` and `c_apply_six_then_refused`
+  are reached only by the random traffic of the `fcmd` run (872 and 1 hits),
+  because their own test, `epoch_in_flight`, fails there. Every cover point
+  of the test plan is hit in both shipped builds, so
+  `dv/coverage/known_missed.tsv` is empty.
 - `c_fcmd_double_dropped_*` count a double error only when it lies two bits
   from exactly one command's codeword (10 of the 28 two-bit errors of each
   command), because the decoder cannot tell which command the others came
