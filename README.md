@@ -154,7 +154,7 @@ Unless a row names an earlier revision, it was measured on this revision.
 | Efficiency, small build (before the strip-pair intake) | at least 98% | 99.36% (9,936 of 10,000 tracks) | `make efficiency` |
 | Fit accuracy (before the strip-pair intake) | within 1 LSB of NumPy | worst 0.525 LSB slope, 0.500 LSB intercept over 88,072 segments of both builds | `make efficiency`, `make loss` |
 | Frames against the reference model | bit for bit | every frame of every top-level run in `make test` matches (the runs in `TOP_KNOWN_FAILING` fail) | `make test` |
-| Coverage | 90% of RTL lines and branches per build and in total, every cover point of the test plan | large build 839 of 841 lines (99.76%) and 559 of 568 branches (98.42%), small build 99.76% and 562 of 568 (98.94%), all builds 99.76% and 563 of 568 (99.12%), reduced build 84.54% and 81.16% (no limit); every cover point hit except `c_apply_six_in_flight` in the large build (known missed) | `make test COVERAGE=1`, `make coverage` |
+| Coverage | 90% of RTL lines and branches per build and in total, every cover point of the test plan | large build 845 of 847 lines (99.76%) and 559 of 568 branches (98.42%), small build 99.76% and 562 of 568 (98.94%), all builds 99.76% and 563 of 568 (99.12%), reduced build 84.65% and 81.16% (no limit); every cover point of the test plan hit in both shipped builds, 109 runs measured | `make test COVERAGE=1`, `make coverage` |
 | Formal proofs | the four invariants at 4 slopes by 8 intercepts | voted register corrects one upset copy in a cycle, unbounded (widths 1, 8, 13); one whole frame per crossing slot with its crossing's segment count and the alignment slots after reset and resync, unbounded by 4-induction (small build); no bank that a live crossing uses is written or copied into, and every crossing and frame header keeps the bank and epoch of its start, with applies, refused applies, resyncs and resets arriving freely, unbounded by 4-induction (4 layers, 4 slopes); every Hough cell read and written equals the accepted votes of its crossing, from reset with resyncs arriving freely and closes paced by the crossing schedule, unbounded by 5-induction for each of 4 lanes (8 bins), including saturation, forwarding at distances one and two and the sweep before a tag returns, every cover reached within 75 cycles; 485 s with `JOBS=2` on a loaded machine (555 s of CPU) | `make formal` |
 | Synthesis, large build (RTL at the start of this revision's work, before the drain close, the fitter's closed flag, the counter-event module and the reduced-size fixes) | 360 MHz on ASAP7 | 1,104,791 cells, 118,470 flops, 136 macros, worst setup slack +759 ps at the slow corner before placement, 0 of 128,720 endpoints failing; the worst endpoints are in the configuration unit's register read (41 to 44 logic levels); 2 h 10 min of Yosys on a loaded machine | `make synth` |
 | Synthesis, small build | 360 MHz on ASAP7 | not run on this revision: a run was started and stopped after an hour of Yosys to free the machine | `make synth-small` |
