@@ -1198,29 +1198,27 @@ the machine rose between the two runs.
 first, longest first, so the long register and reset runs no longer start
 last.
 
-The whole ``.ci/run`` was not timed on this revision. Its steps were run in
-two fresh clones at once on the 8-core machine, beside other builds, so each
-time is longer than the step takes alone and the sum is no estimate of a
-sequential run:
+A whole ``.ci/run`` of this revision in a fresh clone with an empty home
+folder passed in 3,599 s on the 8-core machine. A large synthesis with two
+cores, a unit layout with three and two single-core simulations ran beside
+it all the time, so a machine of its own takes less. The proofs run beside
+the tests at low priority:
 
-==============================  ==========  ========
-Step                            Jobs        Time
-==============================  ==========  ========
-``make lint``                   4           91 s
-``make elab``                   4           48 s
-``make formal``                 ``JOBS=3``  264 s
-``make mutants``                ``JOBS=4``  1,931 s
-``make mutants-prove``          1           429 s
-``make test COVERAGE=1``        8           3,419 s
-``make coverage``               1           11 s
-==============================  ==========  ========
+=============================================  ==========  ========
+Step                                           Jobs        Time
+=============================================  ==========  ========
+``make lint``                                  8           56 s
+``make elab``                                  8           31 s
+``make test COVERAGE=1``                       8           2,671 s
+``make formal``, beside the tests              ``JOBS=2``  298 s
+``make mutants-prove``, beside the tests       1           240 s
+``make coverage``                              1           13 s
+``make mutants``                               ``JOBS=8``  828 s
+=============================================  ==========  ========
 
-The two planted-fault steps were measured later, side by side in one clone
-with an empty compile cache, at a load average of about 20 from other work.
-Before the changes under `Build of the copies`_, ``make mutants`` took 2,406 s
-with ``JOBS=6`` and ``make mutants-prove`` 310 s. Both were measured on the
-RTL and table as they stood before the later changes of the intake and merge
-units, and have not been run again since.
+In ``make test COVERAGE=1`` the 17 testbench builds took the first 30
+minutes, and the long register and reset runs the rest. ``make mutants``
+killed 47 rows and listed 5 as equivalent and 2 as waived.
 
 Formal
 ------

@@ -58,7 +58,7 @@ The test command is `.ci/run`. It runs these targets:
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points over those runs, at least 90% per shipped build and in total, the reduced build reported without a limit |
 | `make elab` | Yosys elaboration of both shipped builds and the reduced build, no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the voted register, the framer, the configuration epochs and the Hough cells at small sizes (below) |
-| `make mutants` | planted faults of the units whose tests pass, each applied to a copy and run against its test (54 rows, 47 active, 5 proved equivalent, 2 waived) |
+| `make mutants` | planted faults of the units whose tests pass, each applied to its own copy and run against its test, the copies built through a shared compile cache (54 rows, 47 active, 5 proved equivalent, 2 waived) |
 | `make mutants-prove` | eqy and SymbiYosys proofs of the planted faults marked equivalent |
 
 Longer runs are `make loss`, `make efficiency` and `make loss-occupancy`
@@ -68,7 +68,8 @@ with the yosys-slang plugin, and `make mutants-check` checks that every
 planted-fault row is at its line. `make test` without `COVERAGE=1` builds
 and runs the plain testbenches, and `make coverage` scores only the data that
 `make test COVERAGE=1` left under `build/coverage`, as described in
-`doc/verification.rst`. `.ci/run` prints the time of every step. `make synth` synthesizes the large
+`doc/verification.rst`. `.ci/run` prints the time of every step, and runs
+`make formal` and `make mutants-prove` beside the tests at low priority. `make synth` synthesizes the large
 build on ASAP7 through the OpenROAD flow (`FLOW_HOME` must point at it) and writes per-unit cells, flops, macros and
 the worst setup paths to `build/synth/report.txt`, and `make synth-small` does
 the same for the small build.
@@ -156,7 +157,7 @@ Unless a row names an earlier revision, it was measured on this revision.
 | Frames against the reference model | bit for bit | every frame of every top-level run in `make test` matches (the runs in `TOP_KNOWN_FAILING` fail) | `make test` |
 | Coverage | 90% of RTL lines and branches per build and in total, every cover point of the test plan | large build 845 of 847 lines (99.76%) and 559 of 568 branches (98.42%), small build 99.76% and 562 of 568 (98.94%), all builds 99.76% and 563 of 568 (99.12%), reduced build 84.65% and 81.16% (no limit); every cover point of the test plan hit in both shipped builds, 109 runs measured | `make test COVERAGE=1`, `make coverage` |
 | Formal proofs | the four invariants at 4 slopes by 8 intercepts | voted register corrects one upset copy in a cycle, unbounded (widths 1, 8, 13); one whole frame per crossing slot with its crossing's segment count and the alignment slots after reset and resync, unbounded by 4-induction (small build); no bank that a live crossing uses is written or copied into, and every crossing and frame header keeps the bank and epoch of its start, with applies, refused applies, resyncs and resets arriving freely, unbounded by 4-induction (4 layers, 4 slopes); every Hough cell read and written equals the accepted votes of its crossing, from reset with resyncs arriving freely and closes paced by the crossing schedule, unbounded by 5-induction for each of 4 lanes (8 bins), including saturation, forwarding at distances one and two and the sweep before a tag returns, every cover reached within 75 cycles; 485 s with `JOBS=2` on a loaded machine (555 s of CPU) | `make formal` |
-| Synthesis, large build (RTL at the start of this revision's work, before the drain close, the fitter's closed flag, the counter-event module and the reduced-size fixes) | 360 MHz on ASAP7 | 1,104,791 cells, 118,470 flops, 136 macros, worst setup slack +759 ps at the slow corner before placement, 0 of 128,720 endpoints failing; the worst endpoints are in the configuration unit's register read (41 to 44 logic levels); 2 h 10 min of Yosys on a loaded machine | `make synth` |
+| Synthesis, large build (RTL of an earlier revision, before the drain close, the fitter's closed flag, the counter-event module and the reduced-size fixes) | 360 MHz on ASAP7 | 1,104,791 cells, 118,470 flops, 136 macros, worst setup slack +759 ps at the slow corner before placement, 0 of 128,720 endpoints failing; the worst endpoints are in the configuration unit's register read (41 to 44 logic levels); 2 h 10 min of Yosys on a loaded machine | `make synth` |
 | Synthesis, small build | 360 MHz on ASAP7 | not run on this revision: a run was started and stopped after an hour of Yosys to free the machine | `make synth-small` |
 | Synthesis, reduced build (RTL before the queue-entry field macros and the merge's four-bit vote count) | flow input for the gate-level test | 221,879 cells, 506,408 gates and 33,013 flops after flattening, 1,829 s with one core; not timed | `make pnr-synth` |
 | Layout, unit by unit at the reduced sizes | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 360 MHz, with minimum and maximum delays on every port | see the table below: 5 of 13 units pass, 8 units have no finished layout | `make pnr` |
@@ -175,7 +176,7 @@ routing, no unrouted net in any finished row):
 | I2C target | 1,564 | 249.6 | 1,311 | 25 | 1,498 | 35 | 0 | pass |
 | merge | 1,907 | 274.3 | 5 | 25 | 303 | 36 | 0 | pass |
 | voter | 46,125 | | +293 after clock tree | | | | | stopped in global routing |
-| configuration unit | | | | | | | | not laid out |
+| configuration unit | 51,691 | | +262 after global routing | | | | 2,705 at half of the first detailed-routing pass | stopped in detailed routing |
 | counters | 7,861 | | +960 after global routing | | | | 944 after the first detailed-routing pass | stopped in detailed routing |
 | framer | | | | | | | | stopped before routing |
 | fitter, hit buffer, collector, intake port | | | | | | | | not laid out |
@@ -272,23 +273,29 @@ reports them without failing. Nothing here fails CI.
   leave. Its earlier failing path from `seq` was removed by registering the
   forced-close decision a phase early. Its per-cycle vote count is now 4
   bits, and the merge has not been laid out again since.
-- Unit layouts not finished: the configuration unit elaborates at 64
-  strips since the strip-mask address change but has not been laid out, the
-  voter reached clock-tree synthesis (+293 ps at WC) and was stopped in
-  global routing on a swapping machine, the counters were stopped in
-  detailed routing (944 violations after its first iteration), the framer
-  was stopped before routing, and the fitter, hit buffer, collector and
-  intake port were not started. The unit port
+- Unit layouts not finished: the configuration unit (51,691 cells) passed
+  clock-tree synthesis and global routing with +262 ps of setup slack at the
+  flow's corner and had 2,705 violations halfway through its first
+  detailed-routing pass when the work of this revision ended, the voter
+  reached clock-tree synthesis (+293 ps at WC) and was stopped in global
+  routing on a swapping machine, the counters were stopped in detailed
+  routing (944 violations after its first iteration), the framer was
+  stopped before routing, and the fitter, hit buffer, collector and intake
+  port were not started. The unit port
   budgets overlap by 20% of the period, so only whole-top synthesis times
   the paths between units. The glue in `msf_top` is in no unit layout, and
   the intake port is laid out once, as port 0.
-- `make synth` ran on the RTL at the start of this revision's work, with the
+- `make synth` ran on the RTL at the start of an earlier revision's work, with the
   SDC before the per-unit port budgets. The drain close of the merge, the
   fitter's closed flag, the counter-event module and the reduced-size fixes
   are not timed. Its worst endpoints are the configuration unit's register
   read (+759 ps, 41 to 44 levels). The voter's worst path starts at one
   merge output bit whose voting gate drives all 64 lanes (688 ps before
   placement, +1,078 ps slack), which is not yet copied per lane group.
+- `make synth` was started again on the RTL at the start of this
+  revision's work (before the queue-entry field macros and the merge's
+  four-bit vote count) and was still in Yosys after three hours beside the
+  other work, so it has no result. `make synth-small` has not been run.
 - The netlist of `make gl-test` and `make gl-reset` was synthesized from
   the RTL before the queue-entry field macros and the merge's four-bit vote
   count. Neither check injects upsets, so the offset decoder's check-bit
@@ -331,14 +338,24 @@ reports them without failing. Nothing here fails CI.
   module. The timer, intake ports, configuration unit and I2C target read
   the central registers, which are not among the worst paths of `make
   synth`.
-- The whole `.ci/run` was not timed on this revision. Its steps were run
-  in two fresh clones at once, with other builds beside them, on the 8-core
-  machine: lint 91 s and elab 48 s with 4 jobs, `make formal` 264 s with
-  `JOBS=3`, `make mutants` 2,406 s with `JOBS=6` (47 killed, 5 proved
-  equivalent, 2 waived) and `make mutants-prove` 310 s, while `make test
-  COVERAGE=1` (3,419 s with 8 jobs, all passed) and `make coverage` (11 s)
-  ran beside them. Planted-fault copies build a full testbench each, which makes
-  `make mutants` the longest step after the tests.
+- A fresh-clone `.ci/run` of this revision passed in 3,599 s, just inside
+  the 60-minute limit and well above the 30-minute aim, with a synthesis, a
+  layout and two simulations using about five cores beside it (step times
+  in `doc/verification.rst`). `make test COVERAGE=1` took 2,671 s of it: the
+  17 coverage builds about 30 minutes and the long register and reset runs
+  the rest. The testbench writes design tables and voted registers from its
+  test tasks, so Verilator evaluates the logic behind them again in every
+  time step, about five times per clock, and the coverage build simulates
+  about four times slower than the plain one. Neither was changed.
+- Planted-fault copies are built through a compile cache with loops left
+  rolled (`--unroll-count 1`) and ungrouped C++ for the small unit tests,
+  which `make test` does not use. The unfaulted RTL passed every catching
+  test with these options once, and `make mutants` does not check that
+  again. A unit run that ends on a bound assertion has neither a PASS nor a
+  FAIL line, so its recipe stops under `pipefail` without printing FAIL
+  (the test still fails, and six kills print no failure line).
+- The fitter unit test's `$urandom` stream depends on the build: its
+  coverage and plain builds reset in cycles 4,506 and 4,507 for seed 1.
 - `make gl-reset` holds reset for 8 cycles and checks the outputs for 2,000
   cycles, which covers the table initialization and the first frames after
   it. It drives the hit, command and I2C inputs to fixed idle values, so it
