@@ -2496,6 +2496,15 @@ module tb_top #(
 
   localparam integer FlightTracks = MaxJitter;
 
+  // The large build sends the test's tracks as single strips, spreads the repeats over every
+  // other crossing and draws its background at the loss target's occupancy. With eight layers
+  // the wider traffic offered more clusters than one vote a cycle can take by the deadlines.
+  localparam bit FlightLoadLimit = NUM_LAYERS == 8;
+  localparam real FlightMean = 6.0;
+
+  // Clusters that the test itself sends in a crossing, which the background leaves out
+  int flight_reserved[int];
+
   // Cells of the tracks sent around one epoch switch
   int flight_slope[FlightTracks];
   int flight_bin[FlightTracks];
@@ -2510,7 +2519,7 @@ module tb_top #(
     for (int track = 0; track < FlightTracks; track++) begin
       flight_slope[track] = random_range(0, NUM_SLOPES - 1);
       flight_bin[track] = inner_bin(flight_slope[track]);
-      flight_offset[track] = random_range(4, 28);
+      flight_offset[track] = FlightLoadLimit ? random_range(8, 28) : random_range(4, 28);
     end
     deposit_byte(bank, AddrClusterWidth, narrow ? 1 : 3);
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
@@ -2550,6 +2559,7 @@ module tb_top #(
         continue;
       end
       mask |= 1 << layer;
+      if (FlightLoadLimit) last_strip = first_strip;
       if (layer % 2 == 0) release_at = XingCycles * xing + random_range(0, XingCycles - 1);
       else release_at = XingCycles * first_xing + 2 + random_range(0, 2);
       send_cluster(xing, layer, first_strip, last_strip, release_at);
@@ -2559,15 +2569,70 @@ module tb_top #(
     tracks_sent++;
   endfunction
 
+  // Repeat one cell in the new epoch with at most one cluster per layer at width 1
+  // Odd layers keep their whole cell cluster, whose first strip the narrow bank masks.
+  function automatic void send_flight_repeat(int xing, int track);
+    int first_strip;
+    int last_strip;
+    int release_at = XingCycles * xing + random_range(0, 8);
+    int mask = 0;
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      if (!cell_cluster(layer, flight_slope[track], flight_bin[track], flight_offset[track],
+                        first_strip, last_strip)) begin
+        continue;
+      end
+      mask |= 1 << layer;
+      if (layer % 2 == 0) last_strip = first_strip;
+      send_cluster(xing, layer, first_strip, last_strip, release_at);
+    end
+    $fdisplay(log_fd, "T %0d %0d %.6f %0h", xing, 32 * flight_bin[track] + flight_offset[track],
+              slope_centre(flight_slope[track]), mask);
+    tracks_sent++;
+  endfunction
+
+  // Draw a Poisson cluster count per crossing, less the test's own clusters, as single strips
+  task automatic flight_traffic(int generation);
+    int xing = current_xing() + 2;
+    int count;
+    while (pin_traffic_on && generation == traffic_generation) begin
+      wait_xing(xing);
+      count = poisson(FlightMean);
+      if (flight_reserved.exists(xing)) count -= flight_reserved[xing];
+      if (count >= NUM_LAYERS && chance(500)) begin
+        send_track(xing, 0, 0, 1, 1);
+        count -= NUM_LAYERS;
+      end
+      for (int index = 0; index < count; index++) begin
+        send_noise_strip(xing, random_range(0, NUM_LAYERS - 1));
+      end
+      xing++;
+    end
+  endtask
+
+  // Queue a single-strip noise cluster inside the window
+  function automatic void send_noise_strip(int xing, int layer);
+    int strip = random_range(0, NUM_STRIPS - 1);
+    send_cluster(xing, layer, strip, strip, release_cycle(xing, random_range(0, MaxJitter), 1, 1));
+  endfunction
+
   // Switch the epoch with tracks of all six older crossings still arriving, refuse a second
   // apply in the drain, and send hits at the late edge and one past it across the switch
   task automatic switch_in_flight(int apply_xing, int refused_xing, bit narrow);
     int first_xing = apply_xing + CommandDelay;
-    int last_xing = (refused_xing > first_xing + 1) ? refused_xing : first_xing + 1;
+    int last_repeat = FlightLoadLimit ? first_xing + 2 * (FlightTracks - 1) : first_xing + 1;
+    int last_xing = (refused_xing > last_repeat) ? refused_xing : last_repeat;
     int shadow = 1 - live_bank;
     int port;
     wait_xing(apply_xing - 12);
     load_flight_bank(shadow, narrow);
+
+    // Reserve the crossings of the tracks and repeats
+    if (FlightLoadLimit) begin
+      for (int track = 0; track < FlightTracks; track++) begin
+        flight_reserved[first_xing-FlightTracks+track] = NUM_LAYERS;
+        flight_reserved[first_xing+2*track] = NUM_LAYERS;
+      end
+    end
     for (int xing = apply_xing - 11; xing <= last_xing; xing++) begin
       wait_xing(xing);
       if (xing == apply_xing) pin_apply(xing, 1);
@@ -2577,7 +2642,11 @@ module tb_top #(
       end
 
       // Send the same cells in the first crossings of the new epoch
-      if (xing == first_xing || xing == first_xing + 1) begin
+      if (FlightLoadLimit) begin
+        if (xing >= first_xing && xing <= last_repeat && (xing - first_xing) % 2 == 0) begin
+          send_flight_repeat(xing, (xing - first_xing) / 2);
+        end
+      end else if (xing == first_xing || xing == first_xing + 1) begin
         for (int track = xing - first_xing; track < FlightTracks; track += 2) begin
           send_cell_track(xing, flight_slope[track], flight_bin[track], flight_offset[track],
                           XingCycles * xing + random_range(0, 8), 1);
@@ -2591,7 +2660,7 @@ module tb_top #(
         send_cluster(xing - MaxJitter - 1, 2 * ((port + 1) % NUM_PORTS) + 1, 34, 34,
                      XingCycles * xing + 3);
       end
-      if (xing % 3 == 0) send_track(xing, NUM_LAYERS / 4, 0, 1);
+      if (!FlightLoadLimit && xing % 3 == 0) send_track(xing, NUM_LAYERS / 4, 0, 1);
     end
   endtask
 
@@ -2599,7 +2668,15 @@ module tb_top #(
   // in its drain, the second one late in the drain
   task automatic test_epoch_in_flight();
     int apply_xing = FirstTrafficXing + 40;
-    start_pin_traffic(4);
+    if (FlightLoadLimit) begin
+      pin_traffic_on = 1;
+      traffic_generation++;
+      fork
+        flight_traffic(traffic_generation);
+      join_none
+    end else begin
+      start_pin_traffic(4);
+    end
     switch_in_flight(apply_xing, apply_xing + CommandDelay + 1, 1);
     apply_xing += CommandDelay + FrameDelay + CopyXings + 20;
     switch_in_flight(apply_xing, apply_xing + CommandDelay + FrameDelay - 2, 0);
