@@ -236,8 +236,19 @@ has started. Crossings S and S + 1 repeat the cells in the new bank. In S a
 hit of S - 6 arrives in the last cycle and one of S - 7 in phase 3. A second
 apply is sent in S + 1 after the first switch and in S + 12 after the second,
 and both must be refused. After the second copy the test reads ``STATUS`` and
-``EPOCH`` through the pins and expects the refusal flag and epoch 2. Random
-traffic runs in every fourth crossing throughout.
+``EPOCH`` through the pins and expects the refusal flag and epoch 2. In the
+small build random traffic runs in every fourth crossing throughout.
+
+In the large build the test keeps its load within the loss target's
+occupancy, a Poisson mean of 6 clusters per crossing. Each crossing draws a
+Poisson count of single-strip clusters, and a track that the test sends in
+the crossing takes its share of that count. The tracks of the six old
+crossings are sent as single strips, and the six cells are repeated one at a
+time in every other crossing from S on, with single strips on even layers.
+The wider traffic that the small build keeps gave the large build 128 and
+157 clusters at width 1 in crossings S - 6 to S + 1 of its two switches, more
+than one vote a cycle can take by the vote deadlines, so no design could pass
+it.
 
 The ``queue_budget`` and ``queue_limit`` tests each send three cases, 24
 crossings apart. In a case crossing n carries a track through one cell. The
