@@ -107,7 +107,7 @@ $(foreach run,$(TOP_LOSS_TESTS) $(TOP_EFFICIENCY_TESTS),$(eval $(call TOP_RUN_RU
 # Runs that fail today or have not yet been seen to finish, each listed in
 # the README's known issues. make test-known runs them and reports each one
 # without failing.
-TOP_KNOWN_FAILING := large:pairs:1 large:epoch_in_flight:1 large:table_errors:1 \
+TOP_KNOWN_FAILING := large:pairs:1 large:table_errors:1 \
                      large:queue_limit:1 small:queue_limit:1
 
 # Runs of more than about 100 s of simulation, longest first. make starts the
