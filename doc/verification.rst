@@ -1133,9 +1133,9 @@ through its random traffic around the apply of crossing 200, also
 (see the README's known issues). The unit tests were not run on these
 points.
 
-``c_apply_six_in_flight`` is hit by ``epoch_in_flight``, which passes in the
-small build and fails its model check in the large build, so the point is
-listed as missed for the large build in ``dv/coverage/known_missed.tsv``.
+``epoch_in_flight`` passes in both builds and hits ``c_apply_six_in_flight``
+and ``c_apply_six_then_refused`` in the coverage testbench of each build, in
+a run of that test alone made after its large build's load was limited.
 ``hitbuf_overflow`` passes in both builds with every frame compared and
 ``HITBUF_OVERFLOWS`` as the model predicts, and reaches
 ``c_hitbuf_overflow``. ``c_apply_refused_drain``, ``c_apply_refused_copy``
