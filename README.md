@@ -155,7 +155,7 @@ Unless a row names an earlier revision, it was measured on this revision.
 | Efficiency, small build (before the strip-pair intake) | at least 98% | 99.36% (9,936 of 10,000 tracks) | `make efficiency` |
 | Fit accuracy (before the strip-pair intake) | within 1 LSB of NumPy | worst 0.525 LSB slope, 0.500 LSB intercept over 88,072 segments of both builds | `make efficiency`, `make loss` |
 | Frames against the reference model | bit for bit | every frame of every top-level run in `make test` matches (the runs in `TOP_KNOWN_FAILING` fail) | `make test` |
-| Coverage | 90% of RTL lines and branches per build and in total, every cover point of the test plan | large build 845 of 847 lines (99.76%) and 559 of 568 branches (98.42%), small build 99.76% and 562 of 568 (98.94%), all builds 99.76% and 563 of 568 (99.12%), reduced build 84.65% and 81.16% (no limit); every cover point of the test plan hit in both shipped builds, 109 runs measured | `make test COVERAGE=1`, `make coverage` |
+| Coverage | 90% of RTL lines and branches per build and in total, every cover point of the test plan | large build 845 of 847 lines (99.76%) and 559 of 568 branches (98.42%), small build 99.76% and 562 of 568 (98.94%), all builds 99.76% and 563 of 568 (99.12%), reduced build 84.65% and 81.16% (no limit); every cover point of the test plan hit in both shipped builds, over the 109 runs of the CI run before the large `epoch_in_flight` joined `make test` | `make test COVERAGE=1`, `make coverage` |
 | Formal proofs | the four invariants at 4 slopes by 8 intercepts | voted register corrects one upset copy in a cycle, unbounded (widths 1, 8, 13); one whole frame per crossing slot with its crossing's segment count and the alignment slots after reset and resync, unbounded by 4-induction (small build); no bank that a live crossing uses is written or copied into, and every crossing and frame header keeps the bank and epoch of its start, with applies, refused applies, resyncs and resets arriving freely, unbounded by 4-induction (4 layers, 4 slopes); every Hough cell read and written equals the accepted votes of its crossing, from reset with resyncs arriving freely and closes paced by the crossing schedule, unbounded by 5-induction for each of 4 lanes (8 bins), including saturation, forwarding at distances one and two and the sweep before a tag returns, every cover reached within 75 cycles; 485 s with `JOBS=2` on a loaded machine (555 s of CPU) | `make formal` |
 | Synthesis, large build (RTL of an earlier revision, before the drain close, the fitter's closed flag, the counter-event module and the reduced-size fixes) | 360 MHz on ASAP7 | 1,104,791 cells, 118,470 flops, 136 macros, worst setup slack +759 ps at the slow corner before placement, 0 of 128,720 endpoints failing; the worst endpoints are in the configuration unit's register read (41 to 44 logic levels); 2 h 10 min of Yosys on a loaded machine | `make synth` |
 | Synthesis, small build | 360 MHz on ASAP7 | not run on this revision: a run was started and stopped after an hour of Yosys to free the machine | `make synth-small` |
@@ -204,16 +204,15 @@ reports them without failing. Nothing here fails CI.
   one before it closes, so one crossing that runs to its deadline starves
   the next. It also cost 10 ps on the merge's worst path before placement.
   It was not taken. The small run passes.
-- `large:epoch_in_flight:1` fails (`TOP_KNOWN_FAILING`, never passed): 7
-  forced closes (crossings 104, 105, 108, 198 and 201 among them) and 42
-  queue drops where the model expects none. Its narrow bank (cluster width
-  1) gets whole tracks in the first crossings of the new epoch, so crossings
-  101 to 108 carry 128 clusters and 197 to 204 carry 157. An offline
-  earliest-deadline schedule of those clusters at their earliest arrival,
-  at one vote a cycle, still misses crossings 104, 105, 108 and 204, so no
-  grant order can serve it. The stimulus is beyond what the interface
-  specification promises (Queue overflow) and must be changed, while the
-  test still compares frames. The small run passes.
+- `epoch_in_flight` in the large build failed until its traffic was changed:
+  its narrow bank (cluster width 1) got whole tracks in the first crossings
+  of the new epoch, so crossings 101 to 108 carried 128 clusters and 197 to
+  204 carried 157, which an offline earliest-deadline schedule at one vote a
+  cycle could not serve either. The large build now sends those tracks as
+  single strips, spreads their repeats over every other crossing and draws
+  its background at the loss target's occupancy (62 and 71 clusters in the
+  same crossings). The small run is unchanged. The run passes, with seeds 2
+  and 3 run by hand too.
 - `large:table_errors:1` fails (`TOP_KNOWN_FAILING`, never passed): 12
   forced closes and 35 queue drops from crossing 315, so 12 frames differ
   from the reference model. The test offers about 7 clusters per crossing
@@ -243,11 +242,6 @@ reports them without failing. Nothing here fails CI.
   `doc/design.rst` (Close budget) counts such traffic as overload, but
   `doc/interface.rst` (Queue overflow) promises only no drop at the loss
   target's occupancy and does not state that limit.
-- In the large build `c_apply_six_in_flight` and `c_apply_six_then_refused`
-  are reached only by the random traffic of the `fcmd` run (872 and 1 hits),
-  because their own test, `epoch_in_flight`, fails there. Every cover point
-  of the test plan is hit in both shipped builds, so
-  `dv/coverage/known_missed.tsv` is empty.
 - `c_fcmd_double_dropped_*` count a double error only when it lies two bits
   from exactly one command's codeword (10 of the 28 two-bit errors of each
   command), because the decoder cannot tell which command the others came
