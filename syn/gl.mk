@@ -8,7 +8,7 @@ GL_TEST_SEED ?= 1
 GL_TEST_CROSSINGS ?= 1000
 GL_TEST_PARAMS = $(shell sed -n 's/^-G/-G/p' $(GL_TEST_BUILD_F))
 GL_TEST_LIBERTY = $(filter-out %FAKE.lib,$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_*.lib*))
-GL_TEST_SOURCES = dv/tb/tb_gl.sv dv/tb/msf_tb_bench.svh dv/tb/gl_files.f dv/tb/msf_tb_pkg.sv dv/tb/msf_frontend.sv \
+GL_TEST_SOURCES = dv/tb/tb_gl.sv dv/tb/msf_tb_bench.svh dv/tb/gl_files.f dv/tb/msf_tb_pkg.sv dv/tb/msf_ecc_pkg.sv dv/tb/msf_frontend.sv \
                   dv/tb/msf_receiver.sv dv/tb/msf_fcmd_source.sv dv/tb/msf_i2c_controller.sv
 
 # The C++ of the flat netlist is about 100 MB. It is compiled file by file,

@@ -248,27 +248,13 @@ module msf_cover_fcmd (
     input [`MSF_FCMD_CODE_W-1:0] code
 );
 
-  // Extended Hamming (8,4) codeword of a code
-  function automatic bit [7:0] codeword(bit [3:0] data);
-    bit [7:0] result;
-    result[1] = data[0] ^ data[1] ^ data[3];
-    result[2] = data[0] ^ data[2] ^ data[3];
-    result[3] = data[0];
-    result[4] = data[1] ^ data[2] ^ data[3];
-    result[5] = data[1];
-    result[6] = data[2];
-    result[7] = data[3];
-    result[0] = ^result[7:1];
-    return result;
-  endfunction
-
   // Name the command that a double error came from when only one command is two bits away
   function automatic bit double_from(bit [3:0] command);
     int near = 0;
     for (int other = `MSF_FCMD_BCR; other <= `MSF_FCMD_RESYNC; other++) begin
-      if ($countones(word ^ codeword(4'(other))) == 2) near++;
+      if ($countones(word ^ msf_ecc_pkg::fcmd_codeword(4'(other))) == 2) near++;
     end
-    return near == 1 && $countones(word ^ codeword(command)) == 2;
+    return near == 1 && $countones(word ^ msf_ecc_pkg::fcmd_codeword(command)) == 2;
   endfunction
 
   wire corrected = accept && single_error;

@@ -66,6 +66,20 @@ package msf_ecc_pkg;
     return 2;
   endfunction
 
+  // Extended Hamming (8,4) codeword of a fast-command code
+  function automatic logic [7:0] fcmd_codeword(logic [3:0] code);
+    logic [7:0] word;
+    word[1] = code[0] ^ code[1] ^ code[3];
+    word[2] = code[0] ^ code[2] ^ code[3];
+    word[3] = code[0];
+    word[4] = code[1] ^ code[2] ^ code[3];
+    word[5] = code[1];
+    word[6] = code[2];
+    word[7] = code[3];
+    word[0] = ^word[7:1];
+    return word;
+  endfunction
+
 endpackage
 
 /* verilator coverage_on */

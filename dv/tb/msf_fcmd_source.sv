@@ -17,27 +17,12 @@ module msf_fcmd_source (
   bit [7:0] pending[int];
   int sent;
 
-  // Extended Hamming (8,4) codeword of a 4-bit code
-  function automatic bit [7:0] encode(int code);
-    bit [3:0] d = 4'(code);
-    bit [7:0] word;
-    word[1] = d[0] ^ d[1] ^ d[3];
-    word[2] = d[0] ^ d[2] ^ d[3];
-    word[3] = d[0];
-    word[4] = d[1] ^ d[2] ^ d[3];
-    word[5] = d[1];
-    word[6] = d[2];
-    word[7] = d[3];
-    word[0] = ^word[7:1];
-    return word;
-  endfunction
-
   // Send a 4-bit code in a crossing and phase of the current reset, with the codeword bits
   // set in flip inverted (0 for a clean codeword). The call returns at once, and the command
   // is driven in its cycle. Only one command can be sent in a cycle. In reset, crossing 0
   // phase 0 is the first cycle after reset ends.
   function automatic void send(int xing, int phase, int code, int flip = 0);
-    send_raw(xing, phase, encode(code) ^ 8'(flip));
+    send_raw(xing, phase, msf_ecc_pkg::fcmd_codeword(4'(code)) ^ 8'(flip));
   endfunction
 
   // Send any byte in a crossing and phase

@@ -153,24 +153,10 @@ module tb_fcmd #(
   int code_of[256];
   logic [7:0] codeword[16];
 
-  function automatic logic [7:0] encode(int code);
-    logic [3:0] d = 4'(code);
-    logic [7:0] c;
-    c[1] = d[0] ^ d[1] ^ d[3];
-    c[2] = d[0] ^ d[2] ^ d[3];
-    c[3] = d[0];
-    c[4] = d[1] ^ d[2] ^ d[3];
-    c[5] = d[1];
-    c[6] = d[2];
-    c[7] = d[3];
-    c[0] = ^c[7:1];
-    return c;
-  endfunction
-
   // Classify every byte by its distance to the nearest codeword
   task automatic build_table();
     int counts[3] = '{0, 0, 0};
-    for (int code = 0; code < 16; code++) codeword[code] = encode(code);
+    for (int code = 0; code < 16; code++) codeword[code] = msf_ecc_pkg::fcmd_codeword(4'(code));
     for (int first = 0; first < 16; first++) begin
       for (int second = first + 1; second < 16; second++) begin
         if ($countones(codeword[first] ^ codeword[second]) < 4) begin
