@@ -25,6 +25,20 @@ if { [llength $clk_port] != 1 } {
 }
 create_clock -name clk -period $clk_period $clk_port
 
+# Clock uncertainty
+# The core clock comes from a PLL that multiplies the 40 MHz bunch clock by
+# nine. Setup takes 30 ps of peak period jitter of that PLL plus a 20 ps
+# sign-off margin. Hold compares launch and capture on the same edge, so
+# jitter cancels and only the margin remains.
+set clk_jitter 30
+set clk_margin 20
+set_clock_uncertainty -setup [expr { $clk_jitter + $clk_margin }] [get_clocks clk]
+set_clock_uncertainty -hold $clk_margin [get_clocks clk]
+
+# Give the ideal clock the slew of a buffered clock net until the clock tree
+# is built and the clock is propagated
+set_clock_transition 20 [get_clocks clk]
+
 # Port budgets
 # Every port of msf_top and of each unit meets logic in the same clock,
 # either the front-end board, the serializer or a neighboring unit. An
