@@ -157,6 +157,17 @@ def check_signoff(args):
         if entries:
             fail(f"{entries} entries in the route DRC report")
 
+    # Require the clock uncertainty of the constraints in the final SDC
+    results = work / "results" / "asap7" / args.design / "base"
+    sdc = read(results / "6_final.sdc")
+    if sdc is not None:
+        for check in CHECKS:
+            match = re.search(rf"^set_clock_uncertainty -{check} ([\d.]+) ", sdc, re.M)
+            if match is None:
+                fail(f"no {check} clock uncertainty in the final SDC")
+            else:
+                print(f"pnr-check: {check} clock uncertainty {float(match.group(1)):.0f} ps")
+
     # The final report step must have finished
     read(logs / "6_report.log")
 
