@@ -273,33 +273,42 @@ module tb_top #(
     u_receiver.bcr_value = bcr_value;
   endtask
 
-  // Deposit one word of the even-strip and odd-strip mask tables. Word w of
-  // a layer holds strips 64w to 64w + 63, the even ones in one table and the
-  // odd ones in the other.
-  task automatic deposit_mask_words(int bank, int layer, int word);
-    bit [31:0] even_word;
-    bit [31:0] odd_word;
+  // Strip mask bits of one table word from the image. Word w of a layer holds
+  // strips 64w to 64w + 63, the even ones in one table and the odd ones in the
+  // other.
+  function automatic bit [31:0] mask_data(int bank, int layer, int word, int odd);
+    bit [31:0] data;
     int strip;
-    int index;
 
-    // Keep the bit loop rolled, because this task is expanded at every deposit
+    // Keep the bit loop rolled, because this function is expanded at every deposit
     /*verilator unroll_disable*/
     for (int bit_index = 0; bit_index < 32; bit_index++) begin
-      strip = 64 * word + 2 * bit_index;
-      even_word[bit_index] = bank_byte[bank][AddrMask+64*layer+strip/8][strip%8];
-      odd_word[bit_index] = bank_byte[bank][AddrMask+64*layer+(strip+1)/8][(strip+1)%8];
+      strip = 64 * word + 2 * bit_index + odd;
+      data[bit_index] = bank_byte[bank][AddrMask+64*layer+strip/8][strip%8];
     end
-    index = (bank * NUM_LAYERS + layer) * MASK_WORDS + word;
+    return data;
+  endfunction
+
+  // Coefficient set of one layer mask from the image
+  function automatic bit [119:0] coef_data(int bank, int mask);
+    bit [119:0] data;
+    for (int byte_index = 0; byte_index < 15; byte_index++) begin
+      data[8*byte_index+:8] = bank_byte[bank][AddrCoef+16*mask+byte_index];
+    end
+    return data;
+  endfunction
+
+  // Deposit one word of the even-strip and odd-strip mask tables
+  task automatic deposit_mask_words(int bank, int layer, int word);
+    int index = (bank * NUM_LAYERS + layer) * MASK_WORDS + word;
     dut.u_config.u_tables.mask_even_mem[index] = MaskCodeW'(
-        encode(MaxDataW'(even_word), MaskDataW, MaskCheckW));
+        encode(MaxDataW'(mask_data(bank, layer, word, 0)), MaskDataW, MaskCheckW));
     dut.u_config.u_tables.mask_odd_mem[index] = MaskCodeW'(
-        encode(MaxDataW'(odd_word), MaskDataW, MaskCheckW));
+        encode(MaxDataW'(mask_data(bank, layer, word, 1)), MaskDataW, MaskCheckW));
   endtask
 
   // Deposit both banks into the configuration arrays
   task automatic load_tables();
-    bit [119:0] coef_word;
-
     // Keep the bank and layer loops rolled, because each reset of a test
     // expands this task again
     /*verilator unroll_disable*/
@@ -334,11 +343,8 @@ module tb_top #(
 
       // Deposit coefficients
       for (int mask = 0; mask < NUM_MASKS; mask++) begin
-        for (int byte_index = 0; byte_index < 15; byte_index++) begin
-          coef_word[8*byte_index+:8] = bank_byte[bank][AddrCoef+16*mask+byte_index];
-        end
         dut.u_config.u_coef.u_coef_ram.mem[bank*NUM_MASKS+mask] = CoefCodeW'(
-            encode(MaxDataW'(coef_word), CoefDataW, CoefCheckW));
+            encode(MaxDataW'(coef_data(bank, mask)), CoefDataW, CoefCheckW));
       end
     end
     $display("tb: tables deposited in crossing %0d phase %0d", cycle_count / XingCycles,
@@ -347,10 +353,8 @@ module tb_top #(
 
   // Deposit one bank byte and refresh the backdoor word that holds it
   task automatic deposit_byte(int bank, int offset, int value);
-    bit [119:0] coef_word;
     int layer;
     int item;
-    int base;
 
     bank_byte[bank][offset] = 8'(value);
     $fdisplay(log_fd, "U %0d %0d %0h %0h", current_xing(), bank, offset, value & 'hFF);
@@ -381,12 +385,8 @@ module tb_top #(
     end else if (offset == AddrQualChi2) begin
       `MSF_DEPOSIT_VOTED(dut.u_config.u_registers.u_qual_chi2, [8*bank+:8], 8'(value))
     end else if (offset >= AddrCoef && offset < AddrCoef + 16 * NUM_MASKS && offset % 16 < 15) begin
-      base = offset - offset % 16;
-      for (int byte_index = 0; byte_index < 15; byte_index++) begin
-        coef_word[8*byte_index+:8] = bank_byte[bank][base+byte_index];
-      end
       dut.u_config.u_coef.u_coef_ram.mem[bank*NUM_MASKS+(offset-AddrCoef)/16] = CoefCodeW'(
-          encode(MaxDataW'(coef_word), CoefDataW, CoefCheckW));
+          encode(MaxDataW'(coef_data(bank, (offset - AddrCoef) / 16)), CoefDataW, CoefCheckW));
     end
   endtask
 
@@ -1894,14 +1894,65 @@ module tb_top #(
              current_xing(), cycle_count % XingCycles);
   endtask
 
+  // Count the live table words that still differ in exactly one bit from the code of their image
+  task automatic expect_live_table_errors();
+    int words = 0;
+    int flipped = 0;
+    int index;
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      for (int word = 0; word < MASK_WORDS; word++) begin
+        index = (live_bank * NUM_LAYERS + layer) * MASK_WORDS + word;
+        flipped += int'($countones(MaxCodeW'(dut.u_config.u_tables.mask_even_mem[index]) ^ encode(
+            MaxDataW'(mask_data(live_bank, layer, word, 0)), MaskDataW, MaskCheckW)) == 1);
+        flipped += int'($countones(MaxCodeW'(dut.u_config.u_tables.mask_odd_mem[index]) ^ encode(
+            MaxDataW'(mask_data(live_bank, layer, word, 1)), MaskDataW, MaskCheckW)) == 1);
+        words += 2;
+      end
+      for (int slope = 0; slope < NUM_SLOPES; slope++) begin
+        index = (live_bank * NUM_LAYERS + layer) * NUM_SLOPES + slope;
+        flipped += int'($countones(MaxCodeW'(dut.u_config.u_tables.offset_mem[index]) ^ encode(
+            MaxDataW'(OFFSET_W'(offset_value(live_bank, layer, slope))), OFFSET_W,
+            OffsetCheckW)) == 1);
+        words++;
+      end
+    end
+    for (int mask = 0; mask < NUM_MASKS; mask++) begin
+      index = live_bank * NUM_MASKS + mask;
+      flipped += int'($countones(MaxCodeW'(dut.u_config.u_coef.u_coef_ram.mem[index]) ^ encode(
+          MaxDataW'(coef_data(live_bank, mask)), CoefDataW, CoefCheckW)) == 1);
+      words++;
+    end
+    $display("tb: %0d of %0d live table words hold a single error at the end of the run", flipped,
+             words);
+    if (flipped != words) tb_error($sformatf("%0d live table words without their single error",
+                                             words - flipped));
+  endtask
+
+  // Draw the background at a Poisson mean of 3.5 clusters, so that with the track of about 7
+  // clusters in every third crossing the run offers 5.85 clusters per crossing, within the loss
+  // target's occupancy of 6 at which the interface specification promises no queue drop.
+  localparam real TableBackgroundMean = 3.5;
+
   // Test: tracks and noise read through live tables that hold a single error in every word
-  task automatic test_table_errors();
+  task automatic test_table_errors(bit occupancy_limit);
+    int first_cluster = clusters_sent;
+    int count;
     flip_live_tables();
     for (int xing = FirstTrafficXing; xing < FirstTrafficXing + crossings; xing++) begin
       wait_xing(xing);
-      random_crossing(xing, 0, 0);
+      if (occupancy_limit) begin
+        count = poisson(TableBackgroundMean);
+        for (int index = 0; index < count; index++) begin
+          send_noise(xing, random_range(0, NUM_LAYERS - 1), MaxJitter, 0);
+        end
+      end else begin
+        random_crossing(xing, 0, 0);
+      end
       if (xing % 3 == 0) send_track(xing, NUM_LAYERS / 4, 0, 1);
     end
+    $display("tb: %0d clusters offered in %0d crossings, %.2f per crossing",
+             clusters_sent - first_cluster, crossings,
+             real'(clusters_sent - first_cluster) / real'(crossings));
   endtask
 
   // Check the ports in reset and during initialization in the register and reset tests
@@ -2986,7 +3037,7 @@ module tb_top #(
       "marker_upsets": crossings = 300;
       "pairs": crossings = 190;
       "hitbuf_overflow": crossings = 120;
-      "table_errors": crossings = 300;
+      "table_errors", "table_errors_occupancy": crossings = 300;
       "queue_budget": crossings = 4 * QueueCaseSpacing;
       "queue_limit": crossings = 4 * QueueCaseSpacing;
       default: crossings = 800;
@@ -3074,8 +3125,8 @@ module tb_top #(
       "pairs": fork test_pairs(); join
       "hitbuf_overflow": fork test_hitbuf_overflow(); join
       "epoch_in_flight": fork test_epoch_in_flight(); join
-      "table_errors": begin
-        fork test_table_errors(); join
+      "table_errors", "table_errors_occupancy": begin
+        fork test_table_errors(test_name == "table_errors_occupancy"); join
         expect_no_votes();
         expect_zero(CntEccCorrected, "ECC_CORRECTED");
         expect_zero(CntEccUncorrectable, "ECC_UNCORRECTABLE");
@@ -3104,6 +3155,7 @@ module tb_top #(
 
     if (test_name != "flood" && test_name != "loss") finish_traffic();
     if (u_upset.active) u_upset.check();
+    if (test_name inside {"table_errors", "table_errors_occupancy"}) expect_live_table_errors();
     end_run();
   end
 

@@ -52,7 +52,7 @@ TOP_TESTS := \
   large:pairs:1 small:pairs:1 \
   large:hitbuf_overflow:1 small:hitbuf_overflow:1 \
   large:epoch_in_flight:1 small:epoch_in_flight:1 \
-  large:table_errors:1 small:table_errors:1 \
+  large:table_errors:1 small:table_errors:1 large:table_errors_occupancy:1 \
   large:queue_budget:1 small:queue_budget:1 \
   large:queue_limit:1 small:queue_limit:1 \
   reduced:random:1 reduced:upsets:1
