@@ -289,6 +289,29 @@ hit, queue drop, forced close or hit-buffer overflow and every frame equal to
 the model. ``queue_limit`` also requires ready to fall on the late port of its
 first two cases. Each case reports its own queue drops and forced closes.
 
+The ``table_errors`` test turns the scrub off and flips one bit in every word
+of the live strip masks, offsets and coefficient sets before its traffic
+starts, so every datapath read of the run meets a single error. It sends the
+mixed tracks and noise of ``random`` and a track in every third crossing,
+about 7 clusters per crossing. Every frame must equal the model, which knows
+nothing of the errors. No voted register may be corrected, and
+``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` must stay at zero, because the
+scrub is off and datapath reads correct a single error without counting it.
+At the end of the run every live word must still differ in exactly one bit
+from the code of its configured value, which fails a run whose flips missed
+the live tables or were written over. A run without any segment fails the
+fit check.
+
+The large build does not take the load of ``table_errors``. Its run
+(``large:table_errors:1``) force-closes crossings and drops clusters, with
+the tables clean as well, and is listed as failing. ``table_errors_occupancy``
+takes the same configuration, flips and checks and keeps the track of every
+third crossing, but replaces the mixed traffic with a Poisson count of noise
+clusters of mean 3.5. With about 7 clusters in each track it offers 5.85
+clusters per crossing, within the loss target's occupancy. It runs in the
+large build only, because the small build passes ``table_errors`` at the full
+load.
+
 Hits transferred in the crossing before a resync may be flushed before they are
 counted, so the checker accepts ``LATE_HITS`` and ``OUT_OF_WINDOW_HITS`` in a
 range for them. It also fails two cases that the interface specification does
@@ -429,9 +452,9 @@ and late in the drain, hits at lateness 6 and
 Clusters beyond the hit-buffer slots of one     ``hitbuf_overflow``, both builds
 layer, of two layers, and late into a crossing
 whose own buffer is filled exactly
-A single-bit error in every word of the live    ``table_errors``, both builds
-strip masks, offsets and coefficient sets with
-the scrub off, read by tracks and noise, with
+A single-bit error in every word of the live    ``table_errors``, small build (the large
+strip masks, offsets and coefficient sets with  build's run is listed as failing), and
+the scrub off, read by tracks and noise, with   ``table_errors_occupancy``, large build
 ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE``
 left at zero
 Two partial updates over I2C, each applied,     ``epoch_partial``, both builds
