@@ -293,14 +293,14 @@ The ``table_errors`` test turns the scrub off and flips one bit in every word
 of the live strip masks, offsets and coefficient sets before its traffic
 starts, so every datapath read of the run meets a single error. It sends the
 mixed tracks and noise of ``random`` and a track in every third crossing,
-about 7 clusters per crossing. Every frame must equal the model, which knows
-nothing of the errors. No voted register may be corrected, and
-``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` must stay at zero, because the
-scrub is off and datapath reads correct a single error without counting it.
-At the end of the run every live word must still differ in exactly one bit
-from the code of its configured value, which fails a run whose flips missed
-the live tables or were written over. A run without any segment fails the
-fit check.
+a mean of about 7 clusters per crossing in the large build and 3.5 in the
+small one. Every frame must equal the model, which knows nothing of the
+errors. No voted register may be corrected, and ``ECC_CORRECTED`` and
+``ECC_UNCORRECTABLE`` must stay at zero, because the scrub is off and
+datapath reads correct a single error without counting it. At the end of the
+run every live word must still differ in exactly one bit from the code of its
+configured value, which fails a run whose flips missed the live tables or
+were written over. A run without any segment fails the fit check.
 
 The large build does not take the load of ``table_errors``. Its run
 (``large:table_errors:1``) force-closes crossings and drops clusters, with
