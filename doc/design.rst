@@ -1631,56 +1631,42 @@ Size and timing
 ---------------
 
 The table below is the large build as synthesized by ``make synth`` (Yosys
-and OpenROAD on ASAP7, 360 MHz, slow corner before placement). The RTL
-synthesized has the intake hit fields voted and the merge's close rule, but
-not yet the per-register vote counts, the collector's voted close, bank and
-crossing registers or the voter's repeated sweep. The plan's column is the
-flop arrays that the architecture counts in its estimate of about 52,000
-flops.
+and OpenROAD on ASAP7, 360 MHz with the clock uncertainty of Port
+constraints, slow corner before placement), on the RTL before the merge
+change of this revision. The plan's column is the flop arrays that the
+architecture counts in its estimate of about 52,000 flops.
 
 =================  ==========  ========  ======  =========================================
 Unit               Cells       Flops     Macros  Flop arrays in the plan
 =================  ==========  ========  ======  =========================================
-``msf_collector``  285,839     31,769    0       candidate slots, 19,456
-``msf_config``     354,020     32,174    8       offsets and masks, 21,504 without check
+``msf_collector``  289,226     31,682    0       candidate slots, 19,456
+``msf_config``     354,774     32,476    8       offsets and masks, 21,504 without check
                                                  bits (29,440 with them)
-``msf_voter``      223,747     24,780    128     none
-``msf_hitbuf``     75,223      13,660    0       hit buffer, 13,312
-``msf_fitter``     76,602      4,454     0       none
-``msf_intake``     37,696      5,196     0       none (4 ports)
-``msf_framer``     12,300      1,893     0       none
-``msf_counters``   7,676       1,542     0       none
-other units        8,126       1,314     0       none
-total              1,081,229   116,782   136     54,272
+``msf_voter``      213,685     25,651    128     none
+``msf_hitbuf``     80,577      13,664    0       hit buffer, 13,312
+``msf_fitter``     76,069      4,464     0       none
+``msf_intake``     54,336      7,112     0       none (4 ports)
+``msf_framer``     12,306      1,901     0       none
+``msf_counters``   7,901       1,590     0       none
+other units        8,925       1,380     0       none
+total              1,097,799   119,920   136     54,272
 =================  ==========  ========  ======  =========================================
 
 The voter is the one unit far above its share. Each of its 64 lanes holds
 its 128-bit accumulator word twice (the write register and the hold register
 for forwarding at distance two), 16,384 flops in all, which the plan did not
 count. The collector holds the snapshot keys and the rank engine beside its
-slots. Voting adds 8,106 flops in 224 voted registers, and the SECDED check
-bits of the offsets and masks add 7,936. The crossing and close pipelines
-of the voter sit once in the unit and are shared by the lanes. Each lane
-still carries its own copy of the operation's kind, bank, tag, layer,
-centroid and sweep address through its stages, about 48 bits a lane and
-3,072 flops in all, because the stage parity of each lane covers its own
-copy and a failed check drops the operation in that lane only.
+slots. Voting and the SECDED check bits of the offsets and masks add the
+rest. Each voter lane carries its own copy of the operation's kind, bank,
+tag, layer, centroid and sweep address through its stages, about 48 bits a
+lane and 3,072 flops in all, because the stage parity of each lane covers
+its own copy and a failed check drops the operation in that lane only.
 
-The worst setup slack is +552 ps over 127,308 endpoints, with none failing.
-The worst paths run from ``init_busy`` of the timer to the voter's visit
-address (12 logic levels). Next comes a byte write to a table word, which
-decodes the addressed codeword, merges the byte and encodes it again in one
-cycle (45 logic levels, +629 ps), and then the paths from the command
-decoder's resync action, which fans out to every unit. Placement, clock tree and routing have
-not been run on any build, so wire delay and the buffering of these
-fan-outs are not in the figures.
-
-The RTL has since been changed so that ``init_busy`` and the resync reach
-the units through their own voted copies, and the voter's and the
-collector's lanes through one copy per group of eight lanes (Fan-out
-copies). The voter's lane operations, the lanes' visit address and the
-collector's close and offer bank follow the same pattern. That RTL has not
-been synthesized, so the figures above do not show the effect.
+The worst setup slack is +525 ps over 130,170 endpoints, with none failing.
+The worst paths run from the epoch register to the configuration unit's
+register read (46 logic levels). Every other unit has more than 800 ps of
+slack. Placement, clock tree and routing have not been run on a whole
+build, so wire delay and the buffering of fan-outs are not in the figures.
 
 Port constraints
 ~~~~~~~~~~~~~~~~
@@ -1690,6 +1676,12 @@ Port constraints
 as the input whose net reaches the flop clock pins, and the clock is named
 ``clk`` in every design. Every other port has a minimum and a maximum delay
 against ``clk``, given as a share of the 2,778 ps period.
+
+The clock carries a setup uncertainty of 50 ps and a hold uncertainty of
+20 ps. The core clock is made from the 40 MHz bunch clock by a PLL, whose
+period jitter is taken as 30 ps, and both values add a 20 ps sign-off
+margin. Jitter is left out of hold, because launch and capture use the same
+edge. Until the clock tree is built, the ideal clock has a 20 ps transition.
 
 =================  =======  ========  ===============================================
 Ports              Share    Delay     Reason

@@ -89,7 +89,12 @@ Layout and gate-level runs are outside `.ci/run` too.
 
 `syn/config.mk` and `syn/constraints.sdc` serve `make synth` and `make
 pnr`. The SDC gives every port of a unit a maximum delay of 40% and a
-minimum of 2% of the period and states its reasons. The one exception is
+minimum of 2% of the period and states its reasons. It sets a setup clock
+uncertainty of 50 ps (30 ps of period jitter of the PLL that makes the core
+clock from the bunch clock, and a 20 ps sign-off margin), a hold uncertainty
+of 20 ps (the margin alone, because jitter cancels on one edge) and a 20 ps
+transition on the ideal clock. `make pnr-check` fails a layout whose final
+SDC lacks either uncertainty. The one exception is
 the false path from the asynchronous I2C pins, which enter through the
 synchronizer wrapper.
 
@@ -157,7 +162,7 @@ Unless a row names an earlier revision, it was measured on this revision.
 | Frames against the reference model | bit for bit | every frame of every top-level run in `make test` matches (the runs in `TOP_KNOWN_FAILING` fail) | `make test` |
 | Coverage | 90% of RTL lines and branches per build and in total, every cover point of the test plan | large build 845 of 847 lines (99.76%) and 559 of 568 branches (98.42%), small build 99.76% and 562 of 568 (98.94%), all builds 99.76% and 563 of 568 (99.12%), reduced build 84.65% and 81.16% (no limit); every cover point of the test plan hit in both shipped builds, over the 109 runs of the CI run before the large `epoch_in_flight` joined `make test` | `make test COVERAGE=1`, `make coverage` |
 | Formal proofs | the four invariants at 4 slopes by 8 intercepts | voted register corrects one upset copy in a cycle, unbounded (widths 1, 8, 13); one whole frame per crossing slot with its crossing's segment count and the alignment slots after reset and resync, unbounded by 4-induction (small build); no bank that a live crossing uses is written or copied into, and every crossing and frame header keeps the bank and epoch of its start, with applies, refused applies, resyncs and resets arriving freely, unbounded by 4-induction (4 layers, 4 slopes); every Hough cell read and written equals the accepted votes of its crossing, from reset with resyncs arriving freely and closes paced by the crossing schedule, unbounded by 5-induction for each of 4 lanes (8 bins), including saturation, forwarding at distances one and two and the sweep before a tag returns, every cover reached within 75 cycles; 485 s with `JOBS=2` on a loaded machine (555 s of CPU) | `make formal` |
-| Synthesis, large build (RTL of an earlier revision, before the drain close, the fitter's closed flag, the counter-event module and the reduced-size fixes) | 360 MHz on ASAP7 | 1,104,791 cells, 118,470 flops, 136 macros, worst setup slack +759 ps at the slow corner before placement, 0 of 128,720 endpoints failing; the worst endpoints are in the configuration unit's register read (41 to 44 logic levels); 2 h 10 min of Yosys on a loaded machine | `make synth` |
+| Synthesis, large build (RTL before the merge change of this revision, see known issues) | 360 MHz on ASAP7, with 50 ps setup and 20 ps hold clock uncertainty | 1,097,799 cells, 119,920 flops, 136 macros, worst setup slack +525 ps at WC before placement, 0 of 130,170 endpoints failing; the worst endpoints are in the configuration unit's register read (46 logic levels); 1,806 s of Yosys | `make synth` |
 | Synthesis, small build | 360 MHz on ASAP7 | not run on this revision: a run was started and stopped after an hour of Yosys to free the machine | `make synth-small` |
 | Synthesis, reduced build (RTL before the queue-entry field macros and the merge's four-bit vote count) | flow input for the gate-level test | 221,879 cells, 506,408 gates and 33,013 flops after flattening, 1,829 s with one core; not timed | `make pnr-synth` |
 | Layout, unit by unit at the reduced sizes | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 360 MHz, with minimum and maximum delays on every port | see the table below: 5 of 13 units pass, 8 units have no finished layout | `make pnr` |
@@ -213,19 +218,17 @@ reports them without failing. Nothing here fails CI.
   its background at the loss target's occupancy (62 and 71 clusters in the
   same crossings). The small run is unchanged. The run passes, with seeds 2
   and 3 run by hand too.
-- `large:table_errors:1` fails (`TOP_KNOWN_FAILING`, never passed): 12
-  forced closes and 35 queue drops from crossing 315, so 12 frames differ
-  from the reference model. The test offers about 7 clusters per crossing
-  (its random traffic plus a track every third crossing), more than the 6.75
-  that the voter takes once its sweep credit reaches its limit (the voter
-  item below). A trace with monitors in the testbench found the credit full
-  in crossing 312, two or three vote stalls per crossing from then on and
-  the queues growing to 44 entries. The same traffic with the tables left
+- `large:table_errors:1` fails (`TOP_KNOWN_FAILING`, never passed): it
+  offers 7.16 clusters per crossing (its random traffic plus a track every
+  third crossing), more than the 6.75 that the voter takes once its sweep
+  credit reaches its limit (the voter item below), so 35 clusters are
+  dropped and 12 crossings force-closed from crossing 315 and 12 frames
+  differ from the reference model. The same traffic with the tables left
   clean fails identically, and with the credit held below its limit it
-  passes, so the table errors play no part. The load is beyond the loss
-  target's occupancy that `doc/interface.rst` (Queue overflow) promises. The
-  sweep reserves one cycle in four, twice what it needs, and
-  `doc/interface.rst` does not state the sustained limit.
+  passes. `large:table_errors_occupancy:1` in `make test` covers the large
+  build instead, with the same table errors, scrub setting and checks at
+  5.88 clusters per crossing, and passes. The sweep reserves one cycle in
+  four, twice what it needs.
 - `large:queue_limit:1` and `small:queue_limit:1` fail (`TOP_KNOWN_FAILING`,
   never passed) in their third case only: every port holds 30 (small) or 9
   (large) single-strip clusters of crossings 118 to 122 and then sends one
@@ -279,17 +282,9 @@ reports them without failing. Nothing here fails CI.
   budgets overlap by 20% of the period, so only whole-top synthesis times
   the paths between units. The glue in `msf_top` is in no unit layout, and
   the intake port is laid out once, as port 0.
-- `make synth` ran on the RTL at the start of an earlier revision's work, with the
-  SDC before the per-unit port budgets. The drain close of the merge, the
-  fitter's closed flag, the counter-event module and the reduced-size fixes
-  are not timed. Its worst endpoints are the configuration unit's register
-  read (+759 ps, 41 to 44 levels). The voter's worst path starts at one
-  merge output bit whose voting gate drives all 64 lanes (688 ps before
-  placement, +1,078 ps slack), which is not yet copied per lane group.
-- `make synth` was started again on the RTL at the start of this
-  revision's work (before the queue-entry field macros and the merge's
-  four-bit vote count) and was still in Yosys after three hours beside the
-  other work, so it has no result. `make synth-small` has not been run.
+- `make synth` ran on this revision's RTL before the merge change, with the
+  clock uncertainty, and passes (+525 ps). The merge change is not in it.
+  `make synth-small` has not been run.
 - The netlist of `make gl-test` and `make gl-reset` was synthesized from
   the RTL before the queue-entry field macros and the merge's four-bit vote
   count. Neither check injects upsets, so the offset decoder's check-bit
@@ -429,7 +424,7 @@ reports them without failing. Nothing here fails CI.
 - The framer's word select reads past the nine frame words for phase values 9
   to 15, which the timer never produces. The formal runs replace the X that
   this gives with a free value.
-- The large build holds 117,050 flops (`make synth`, table in `doc/design.rst`),
+- The large build holds 119,920 flops (`make synth`, table in `doc/design.rst`),
   against the architecture's estimate of 52,000 for the flop arrays, which
   make up about 54,000 of them.
 - `watchdog_stall` makes its stall by clearing one fit result in the framer's
