@@ -53,7 +53,15 @@ TESTS = (
     "table_errors",
     "queue_budget",
     "queue_limit",
+    "pairs_width_one",
+    "queue_limit_every_port",
 )
+
+# Runs that hold part of a test take the configuration of the whole test
+PARENT_TESTS = {
+    "pairs_width_one": "pairs",
+    "queue_limit_every_port": "queue_limit",
+}
 
 # Bank layout offsets
 MASK_BASE = 0x0000
@@ -223,11 +231,12 @@ def main():
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
-    print(f"config: {args.build} {args.test} seed {args.seed}")
-    bank, globals_ = generate(args.build, args.test, args.seed)
+    test = PARENT_TESTS.get(args.test, args.test)
+    print(f"config: {args.build} {args.test} seed {args.seed}, configuration of {test}")
+    bank, globals_ = generate(args.build, test, args.seed)
     with open(args.out, "w", encoding="ascii") as out:
         # Start the epoch test with the shadow equal to the live bank
-        physical_banks = (0, 1) if args.test in BOTH_BANKS else (0,)
+        physical_banks = (0, 1) if test in BOTH_BANKS else (0,)
         for physical in physical_banks:
             for address in sorted(bank):
                 if bank[address]:

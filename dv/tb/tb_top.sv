@@ -429,9 +429,14 @@ module tb_top #(
     return cycle;
   endfunction
 
+  // Clusters and truth of a part that a run leaves out are dropped here. The part still makes its
+  // random draws, so the parts that do run keep the traffic they have in the whole test.
+  bit stimulus_muted = 0;
+
   // Queue one cluster of a crossing
   function automatic void send_cluster(int xing, int layer, int first_strip, int last_strip,
                                        int release_at);
+    if (stimulus_muted) return;
     if (first_strip < 0) first_strip = 0;
     if (last_strip > NUM_STRIPS - 1) last_strip = NUM_STRIPS - 1;
     if (last_strip < first_strip) return;
@@ -485,8 +490,10 @@ module tb_top #(
     // Drop layers at random
     for (int i = 0; i < dropped; i++) mask &= ~(1 << random_range(0, NUM_LAYERS - 1));
 
-    $fdisplay(log_fd, "T %0d %.4f %.6f %0h", xing, intercept, slope, mask);
-    tracks_sent++;
+    if (!stimulus_muted) begin
+      $fdisplay(log_fd, "T %0d %.4f %.6f %0h", xing, intercept, slope, mask);
+      tracks_sent++;
+    end
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
       if (!mask[layer]) continue;
       width = (fixed_width > 0) ? fixed_width : random_range(1, 3);
@@ -2189,10 +2196,13 @@ module tb_top #(
   localparam integer PairMarginFirst = 130;
   localparam integer PairMarginSecond = 160;
   localparam integer PairSlotsPerLayer = 4;
+  localparam integer PairWidthOneFirst = 113;
+  localparam integer PairWidthOneLast = 125;
 
   // Queue a pair whose first strip is the last strip of its layer
   // The cluster runs one strip past the layer, so the front end sends it as one pair.
   function automatic void send_last_pair(int xing, int layer, int release_at);
+    if (stimulus_muted) return;
     u_frontend.push_cluster(layer, NUM_STRIPS - 1, NUM_STRIPS, bcid_of(xing), bcr_of(xing),
                             release_at, XingCycles * xing + WindowCycles - 1);
     clusters_sent++;
@@ -2329,9 +2339,18 @@ module tb_top #(
 
   // Test: pairs at every cluster rule, masked, at the last strip, late, at a close, across an
   // epoch switch and a resync, and at the ready margin
-  task automatic test_pairs();
+  // The width-1 cases after the first apply and the tracks of their crossings form a run of
+  // their own (width_one_run), and the other run leaves them out. Both runs keep every deposit,
+  // apply and resync, so each crossing has the configuration it has in the whole test.
+  task automatic test_pairs(bit width_one_run);
+    bit width_one_part;
     for (int xing = FirstTrafficXing; xing < FirstTrafficXing + crossings; xing++) begin
       wait_xing(xing);
+
+      // Send only the part of this run
+      width_one_part = xing inside {[PairWidthOneFirst : PairWidthOneLast]};
+      stimulus_muted = width_one_part != width_one_run;
+
       case (xing)
         68: pair_shapes(xing, XingCycles * xing + 2, 1);
         72: pair_masks(xing, XingCycles * xing + 1);
@@ -2361,7 +2380,7 @@ module tb_top #(
         PairMarginFirst + 6, PairMarginSecond + 6: begin
           for (int port = 0; port < NUM_PORTS; port++) u_frontend.longest_stall[port] = 0;
         end
-        PairMarginFirst + 13, PairMarginSecond + 13: begin
+        PairMarginFirst + 13, PairMarginSecond + 13: if (!width_one_run) begin
           $display("tb: ready margin at width 1, port stalls %0d and %0d cycles",
                    u_frontend.longest_stall[0], u_frontend.longest_stall[NUM_PORTS-1]);
           if (u_frontend.longest_stall[(xing == PairMarginFirst + 13) ? 0 : NUM_PORTS - 1] == 0) begin
@@ -2393,6 +2412,7 @@ module tb_top #(
         send_track(xing, NUM_LAYERS / 4, 0, 1);
       end
     end
+    stimulus_muted = 0;
   endtask
 
   // Hit-buffer overflow
@@ -2765,6 +2785,7 @@ module tb_top #(
       send_cluster(xing, layer, first_strip, last_strip,
                    XingCycles * xing + (late ? late_release : 1 + layer % 4));
     end
+    if (stimulus_muted) return;
     $fdisplay(log_fd, "T %0d %0d %.6f %0h", xing, 32 * bin + bin_offset, slope_centre(slope_bin),
               mask);
     tracks_sent++;
@@ -2853,20 +2874,29 @@ module tb_top #(
   // of lateness 6, so it is taken at the first ready cycle with the queue at the limit. Every
   // other port sends a later cluster in every third cycle (every cycle in the small build). In
   // the third case every port is late behind a run longer than its share of the pops. No
-  // accepted cluster may be dropped.
-  task automatic test_queue_limit();
+  // accepted cluster may be dropped. The first two cases form one run (one_port_run) and the third
+  // another, each case in its own crossing.
+  task automatic test_queue_limit(bit one_port_run);
     int xing = FirstTrafficXing + 4;
     int run = (NUM_PORTS > 2) ? 36 : 45;
     int every_run = (NUM_PORTS > 2) ? 9 : 30;
-    queue_one_port("queue_limit port 0", xing, 0, run, QueueLateness * XingCycles, 1);
-    if (u_frontend.longest_stall[0] == 0) tb_error("queue_limit: ready never fell on port 0");
-    xing += QueueCaseSpacing;
-    queue_one_port("queue_limit last port", xing, NUM_PORTS - 1, run, QueueLateness * XingCycles,
-                   1);
-    if (u_frontend.longest_stall[NUM_PORTS-1] == 0)
-      tb_error("queue_limit: ready never fell on the last port");
-    xing += QueueCaseSpacing;
-    queue_every_port("queue_limit every port", xing, every_run);
+    if (one_port_run) begin
+      queue_one_port("queue_limit port 0", xing, 0, run, QueueLateness * XingCycles, 1);
+      if (u_frontend.longest_stall[0] == 0) tb_error("queue_limit: ready never fell on port 0");
+      xing += QueueCaseSpacing;
+      queue_one_port("queue_limit last port", xing, NUM_PORTS - 1, run,
+                     QueueLateness * XingCycles, 1);
+      if (u_frontend.longest_stall[NUM_PORTS-1] == 0)
+        tb_error("queue_limit: ready never fell on the last port");
+      xing += QueueCaseSpacing;
+    end else begin
+      // Draw the cells of the first two cases without sending them, so the third keeps its cell
+      stimulus_muted = 1;
+      repeat (2) queue_track(xing, 1, 0);
+      stimulus_muted = 0;
+      xing += 2 * QueueCaseSpacing;
+      queue_every_port("queue_limit every port", xing, every_run);
+    end
     wait_xing(xing + QueueCaseSpacing);
     expect_zero(CntLate, "LATE_HITS");
     expect_zero(CntQueueDrops, "QUEUE_DROPS");
@@ -2984,11 +3014,11 @@ module tb_top #(
       "resync": crossings = 600;
       "upsets", "accumulator_upsets", "dr5_upsets": crossings = 2500;
       "marker_upsets": crossings = 300;
-      "pairs": crossings = 190;
+      "pairs", "pairs_width_one": crossings = 190;
       "hitbuf_overflow": crossings = 120;
       "table_errors": crossings = 300;
       "queue_budget": crossings = 4 * QueueCaseSpacing;
-      "queue_limit": crossings = 4 * QueueCaseSpacing;
+      "queue_limit", "queue_limit_every_port": crossings = 4 * QueueCaseSpacing;
       default: crossings = 800;
     endcase
     void'($value$plusargs("crossings=%d", crossings));
@@ -3071,7 +3101,8 @@ module tb_top #(
       "marker_upsets": fork test_marker_upsets(); join
       "sweep_upsets": fork test_sweep_upsets(); join
       "i2c_upsets": fork test_i2c_upsets(); join
-      "pairs": fork test_pairs(); join
+      "pairs": fork test_pairs(0); join
+      "pairs_width_one": fork test_pairs(1); join
       "hitbuf_overflow": fork test_hitbuf_overflow(); join
       "epoch_in_flight": fork test_epoch_in_flight(); join
       "table_errors": begin
@@ -3081,7 +3112,8 @@ module tb_top #(
         expect_zero(CntEccUncorrectable, "ECC_UNCORRECTABLE");
       end
       "queue_budget": fork test_queue_budget(); join
-      "queue_limit": fork test_queue_limit(); join
+      "queue_limit": fork test_queue_limit(1); join
+      "queue_limit_every_port": fork test_queue_limit(0); join
       "upsets", "accumulator_upsets", "dr5_upsets": begin
         fork
           test_random();

@@ -50,11 +50,13 @@ TOP_TESTS := \
   large:epoch_partial:1 small:epoch_partial:1 \
   large:epoch_rewrite:1 small:epoch_rewrite:1 \
   large:pairs:1 small:pairs:1 \
+  large:pairs_width_one:1 small:pairs_width_one:1 \
   large:hitbuf_overflow:1 small:hitbuf_overflow:1 \
   large:epoch_in_flight:1 small:epoch_in_flight:1 \
   large:table_errors:1 small:table_errors:1 \
   large:queue_budget:1 small:queue_budget:1 \
   large:queue_limit:1 small:queue_limit:1 \
+  large:queue_limit_every_port:1 small:queue_limit_every_port:1 \
   reduced:random:1 reduced:upsets:1
 
 # Full-size runs, as build:test:seed:crossings
@@ -107,8 +109,8 @@ $(foreach run,$(TOP_LOSS_TESTS) $(TOP_EFFICIENCY_TESTS),$(eval $(call TOP_RUN_RU
 # Runs that fail today or have not yet been seen to finish, each listed in
 # the README's known issues. make test-known runs them and reports each one
 # without failing.
-TOP_KNOWN_FAILING := large:pairs:1 large:table_errors:1 \
-                     large:queue_limit:1 small:queue_limit:1
+TOP_KNOWN_FAILING := large:pairs_width_one:1 large:table_errors:1 \
+                     large:queue_limit_every_port:1 small:queue_limit_every_port:1
 
 # Runs of more than about 100 s of simulation, longest first. make starts the
 # runs of test-top in list order, so these go ahead of the short ones.
