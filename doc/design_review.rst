@@ -377,4 +377,4 @@ has no fix yet.
        few cycles, and it cost 10 ps on the merge's worst path. The close
        budget is three pops short for one port at the ready limit, so the
        limit stays at 20.
-     - ``pairs`` in the large build, listed as failing.
+     - ``pairs_width_one`` in the large build, listed as failing.

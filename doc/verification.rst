@@ -207,6 +207,13 @@ vote deadline. The testbench requires
 that the filled port saw ready low at least once, and the checker requires
 every frame and counter to match the model.
 
+The test is run in two parts. The ``pairs_width_one`` run sends the width-1
+cases of crossings 118 to 124 (shapes, masks, last strips and a close) and
+the tracks of crossings 113 to 125. The ``pairs`` run sends everything else,
+including both ready-margin bursts. Each run keeps every deposit, apply and
+resync and makes every random draw of the whole test, so each case has the
+same crossing, traffic and configuration in its run as in the whole test.
+
 The model compares the frame of a crossing whose hit buffer overflows only
 when the overflow cannot change it. The fitter reads centroid values alone,
 so the kept clusters of a layer show it the same centroids, whichever
@@ -251,8 +258,9 @@ than one vote a cycle can take by the vote deadlines, so no design could pass
 it.
 
 The ``queue_budget`` and ``queue_limit`` tests each send three cases, 24
-crossings apart. In a case crossing n carries a track through one cell. The
-first-layer cluster of the track on a late port arrives at lateness 6, in
+crossings apart. The ``queue_limit`` run sends its first two cases, and the
+``queue_limit_every_port`` run sends its third alone, in the same crossing.
+In a case crossing n carries a track through one cell. The first-layer cluster of the track on a late port arrives at lateness 6, in
 crossing n + 6, behind a run of single-strip clusters of crossings n + 1 to
 n + 6 on the same port. The late cluster stays open until the window of n
 closes, so every cluster and close marker that its port writes before then
@@ -307,18 +315,19 @@ Back-to-back hits on one cell                   ``same_cell``
 A hit at lateness 6 and one at lateness 7       ``lateness``
 A pair whenever two strips of one cluster are   every top-level test, both builds
 adjacent, a single strip otherwise
-A pair extending the open cluster, pairs split  ``pairs``, both builds (width 0 in the model
-by a cluster width of 3, 2 and 1                self-test)
-A pair with its first or its second strip       ``pairs``, both builds
-masked
-A pair at the last strip of every layer, alone  ``pairs``, both builds
-and after an open cluster, its segment along
+A pair extending the open cluster, pairs split  ``pairs`` (widths 3 and 2) and
+by a cluster width of 3, 2 and 1                ``pairs_width_one`` (width 1), both builds
+                                                (width 0 in the model self-test)
+A pair with its first or its second strip       ``pairs`` and ``pairs_width_one``, both
+masked                                          builds
+A pair at the last strip of every layer, alone  ``pairs`` and ``pairs_width_one``, both
+and after an open cluster, its segment along    builds
 the chamber edge and ``PAIRS_AT_LAST_STRIP``
 (DR-28)
 A pair at lateness 6, a pair and a pair at the  ``pairs``, both builds
 last strip at lateness 7
-A pair in the last cycle of a window extending  ``pairs``, both builds
-an open cluster, a pair in the close cycle
+A pair in the last cycle of a window extending  ``pairs`` and ``pairs_width_one``, both
+an open cluster, a pair in the close cycle      builds
 Pairs of the last crossing of an epoch sent     ``pairs``, both builds
 after the switch and of the first crossing of
 the new epoch on the same strips, a strip
@@ -343,8 +352,8 @@ clusters on their ports, within the close
 budget, every port late or one port late with
 the others busy
 A cluster at lateness 6 behind a port held at   ``queue_limit``, both builds
-its ready limit, the other ports busy (DR-27),
-and every port late past the close budget
+its ready limit, the other ports busy (DR-27)
+Every port late past the close budget           ``queue_limit_every_port``, both builds
 Loss at Poisson mean 6 over 100,000 crossings   ``loss``, both builds, seeds 1 and 2
 Highest Poisson mean without loss in steps of   ``loss-occupancy``, small build, seed 1
 0.5 from 6
