@@ -54,10 +54,16 @@ TESTS = (
     "queue_budget",
     "queue_limit",
     "table_errors_occupancy",
+    "pairs_width_one",
+    "queue_limit_every_port",
 )
 
 # Tests that run on the configuration of another test
-SAME_CONFIG = {"table_errors_occupancy": "table_errors"}
+SAME_CONFIG = {
+    "table_errors_occupancy": "table_errors",
+    "pairs_width_one": "pairs",
+    "queue_limit_every_port": "queue_limit",
+}
 
 # Bank layout offsets
 MASK_BASE = 0x0000
