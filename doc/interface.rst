@@ -225,12 +225,18 @@ Queue overflow
 
 Clusters wait in a queue per port. A crossing that has not finished voting by
 its vote deadline (cycle 90) is force-closed. Clusters of a force-closed
-crossing that are still queued are dropped, ``QUEUE_DROPS`` counts them and
-the QUEUE flag of their crossing is set. ``FORCED_CLOSES`` counts forced
-closes. A cluster that is dropped after the frame of its crossing has left
-is counted but sets no flag. At the occupancy of the loss target (Poisson mean 6 clusters per
-crossing) no cluster is dropped. Tests that provoke queue overflow compare
-counters and invariants, not frames.
+crossing that are still queued are dropped, ``QUEUE_DROPS`` counts them and the
+QUEUE flag of their crossing is set. ``FORCED_CLOSES`` counts forced closes. A
+cluster that is dropped after the frame of its crossing has left is counted but
+sets no flag. At the occupancy of the loss target (Poisson mean 6 clusters per
+crossing) no cluster is dropped. The promise holds for clusters whose numbers
+per crossing are Poisson and independent, with any lateness and layer. A
+sustained load above 6.75 clusters per crossing is overload, because the
+accumulator then gives one cycle in four to the background sweep. So is a burst
+that puts more entries ahead of a late cluster on its port than the block takes
+from its queues by the vote deadline, such as the clusters of several tracks of
+different crossings reaching the ports in one crossing. Tests that provoke
+queue overflow compare counters and invariants, not frames.
 
 Segment finding
 ---------------
@@ -314,13 +320,18 @@ layer l let ``v[l] = x[l] - (32 * b + 16)`` and let ``z[l]`` be the signed
 ``satN`` clamps to the range of a signed N-bit value. With coefficients
 computed as below, slope and intercept lie within 1 LSB of a double-precision
 least-squares fit of ``x[l]`` against ``z[l]`` over the chosen hits, except
-where a value saturates or the mask has fewer than two distinct z positions.
+where a value saturates, a coefficient of the mask does not fit its signed 40
+bits, or the mask has fewer than two distinct z positions.
 
 Software computes the coefficients of each mask from the ``Z_POS`` registers of
 the same bank. With ``N`` the number of layers in the mask, ``Sz`` and ``Szz``
 the sums of z and z^2 over them and ``D = N * Szz - Sz^2``, the coefficients
 are ``round(2^28 * N / D)``, ``round(2^28 * -Sz / D)`` and
 ``round(2^28 * Szz / D)``. A mask with ``D = 0`` gets zero coefficients.
+The coefficients fit their signed 40 bits when ``N``, ``|Sz|`` and ``Szz`` are
+all below ``2^11 * D``. Layers close together far from z = 0 break this (a
+two-layer mask at z = 100 and z = 101 has ``Szz / D`` = 20,201), so choose the
+unit and origin of ``Z_POS`` so that every mask you use fits.
 
 Segments
 ~~~~~~~~
@@ -455,6 +466,9 @@ Registers are addressed bytewise with 16-bit addresses. Fields wider than a
 byte are little-endian and unused bits read as zero. Reading the lowest byte of
 a multi-byte register or ``COEF`` entry captures the whole register or entry,
 and reading its other bytes returns the captured value until the next capture.
+These are ``OFFSET``, ``COEF``, ``ID``, ``ORBIT_LENGTH``, ``BCR_VALUE`` and the
+counters. One capture serves them all, so a byte other than the lowest returns
+that byte of the register or entry captured last.
 Writing the lower bytes of a multi-byte global register stages them, and the
 write of its highest byte commits the whole register, so a refusal judges the
 complete value. Only one register access is in progress at a time.
@@ -505,9 +519,11 @@ Register               Address  Bytes  Reset   Content
 =====================  =======  =====  ======  ===============================================
 ``ID``                 0x8000   2      0x5346  read only
 ``BUILD``              0x8002   1      0/1     read only, 0 large, 1 small or reduced
-``ORBIT_LENGTH``       0x8004   2      3564    12 bits; a write below 16 is refused and
-                                               sets ``STATUS.ORBIT_REFUSED``
-``BCR_VALUE``          0x8006   2      0       12 bits, BCID loaded by crossing reset
+``ORBIT_LENGTH``       0x8004   2      3564    12 bits, bits 15:12 of a write are ignored.
+                                               A write below 16 is refused and sets
+                                               ``STATUS.ORBIT_REFUSED``
+``BCR_VALUE``          0x8006   2      0       12 bits, BCID loaded by crossing reset,
+                                               bits 15:12 of a write are ignored
 ``CAL_DELAY``          0x8008   1      0       crossings from the command to the pulse
 ``WATCHDOG``           0x8009   1      0       watchdog margin in crossings, 0 disables
 ``SCRUB``              0x800A   1      1       bit 0 enables the table scrub
@@ -526,6 +542,35 @@ Counters
 Counters are 16 bits, saturate at 0xFFFF and are cleared by reset only. A
 counter adds every event of a cycle, up to 1,023 in one cycle, so events that
 meet in one cycle are all counted.
+
+The table below gives the cycle from which a count includes its event. Cycles
+of crossing n count from its phase 0, as in Crossing timing. A read of the
+lowest byte captures the counter as it stands 24 cycles after the SCL edge at
+which the target fetches that byte (I2C target), or one cycle earlier,
+depending on where the pin edge falls against the clock.
+
+===============================  ================================================  ==================================
+Event                            Counters                                          Counted from
+===============================  ================================================  ==================================
+Hit transferred in cycle t       ``LATE_HITS``, ``OUT_OF_WINDOW_HITS``,            cycle t + 3
+                                 ``PAIRS_AT_LAST_STRIP``
+Command transferred in cycle t   ``FCMD_CORRECTED``, ``FCMD_DROPPED``,             cycle t + 3
+                                 ``APPLIES``, ``APPLIES_REFUSED``
+Calibration command dropped      ``FCMD_DROPPED``                                  phase 1 of the crossing in which
+                                                                                   the command acts
+Orbit mark                       ``ORBITS``, ``ORBIT_ERRORS``                      phase 2 of the crossing in which
+                                                                                   the command acts
+Resync                           ``RESYNCS``, ``WATCHDOG_RESYNCS``                 phase 0 of the crossing in which
+                                                                                   the resync acts
+Forced close of crossing n       ``FORCED_CLOSES``                                 cycle 91 of n
+Hit-buffer overflow of n         ``HITBUF_OVERFLOWS``                              cycle 91 of n or earlier
+Candidate overflow of n          ``CANDIDATE_OVERFLOWS``                           cycle 104 of n or earlier
+Queue drop of n                  ``QUEUE_DROPS``                                   a cycle from 91 to 272 of n
+                                                                                   (91 to 208 in the small build)
+===============================  ================================================  ==================================
+
+A queued cluster of a force-closed crossing is dropped only when it reaches the
+head of its queue, so its count can come well after the forced close.
 
 =======  ===========================  ==========================================
 Address  Counter                      Counts
@@ -621,7 +666,8 @@ Fast commands
 A fast command is transferred in a cycle with ``s_fcmd_valid`` high. The
 first command transferred in a crossing is decoded, and every later one in the
 same crossing is dropped and counted, whatever the first one decoded to. A
-command received in crossing k acts at the start of crossing k + 2. Commands
+command transferred in crossing k acts at the start of crossing k + 2, also
+when it is decoded in phase 0 of k + 1. Commands
 transferred in reset or during initialization are ignored and not counted. The
 port is registered at the pin, and a command is decoded in the cycle after its
 transfer. The refusal rules of Epoch switch judge an apply in that cycle.
@@ -654,8 +700,8 @@ Code  Command             Action at the start of crossing k + 2
 ====  ==================  ===================================================
 
 Only one calibration pulse can be pending. A calibration command that acts
-while an earlier pulse has not yet been sent is dropped and counted in
-``FCMD_DROPPED`` in the cycle it acts. A pulse leaves at the start of its
+while an earlier pulse has not yet been sent is dropped when it acts and
+counted in ``FCMD_DROPPED``. A pulse leaves at the start of its
 crossing, before a command acting in that crossing is judged, so a command that
 acts in the crossing of the pending pulse is taken. If its own pulse falls in
 the same crossing (``CAL_DELAY`` lowered to 0 in between), one pulse is sent.
@@ -666,12 +712,15 @@ k + 2, after any crossing reset acting in that crossing.
 Epoch switch
 ~~~~~~~~~~~~
 
-An apply received in crossing k makes S = k + 2 the first crossing of the new
-epoch. Crossings before S keep the old bank, and crossings from S on use the
+An apply transferred in crossing k makes S = k + 2 the first crossing of the
+new epoch. Crossings before S keep the old bank, and crossings from S on use the
 former shadow as their live bank with the epoch number incremented. The old
 bank stays in use until the end of crossing S + 13, when the frame of crossing
 S - 1 has left. That is the drain. When the drain ends, the live bank is copied
 into the freed bank, so the new shadow starts equal to the live configuration.
+The drain bit of ``STATUS`` is set from phase 0 of S until the copy starts, and
+the copy bit from then until the copy ends. Between the transfer of the apply
+and S both read 0, and the live bit still names the old bank.
 The copy takes at most 520 cycles, whatever the hit and I2C traffic, and at
 least 2^L cycles (256 in the large build, 16 in the small build), because the
 coefficient sets move one per cycle.
@@ -791,16 +840,20 @@ A transaction in which SCL has not changed and no start or stop has been seen
 for more than 1 ms (360,000 cycles) is ended: the target releases SDA, returns
 to idle and counts in ``I2C_TIMEOUTS``. The timeout detects a stalled bus, so
 a long transfer that keeps SCL running (more than about 11 bytes at 100 kHz)
-is not ended.
+is not ended. Only the target's own part of a transaction is timed, from a
+start condition to the next stop or start. Timing ends after an address byte
+that is not its own and after a read byte that the controller does not
+acknowledge, and a transaction that started during initialization is not timed.
 
 The target changes SDA only while SCL is low, 112 cycles (about 310 ns) after
-the SCL falling edge at the pin. Each byte write reaches the configuration
-unit after the acknowledge of that byte has been sent, 22 cycles after the
-ninth SCL rising edge of the byte at the pin, and commits by the rules of
-Epoch switch. Both delays can be one cycle shorter, depending on where the
-pin edge falls against the clock. The target reads a data byte from the registers only when it is about
-to send it: the first byte when the device address is acknowledged, and each
-later one when the controller acknowledges the byte before it. A read that
-clears flags (``STATUS``) therefore clears only what is sent, and the address
-steps past the last byte sent even when the controller does not acknowledge
-it.
+the SCL falling edge at the pin, except that a timeout releases SDA at once.
+Each byte write reaches the configuration unit after the acknowledge of that
+byte has been sent, 22 cycles after the ninth SCL rising edge of the byte at
+the pin, and commits by the rules of Epoch switch. Both delays can be one cycle
+shorter, depending on where the pin edge falls against the clock. The target
+reads a data byte from the registers only when it is about to send it. It
+fetches the first byte at the SCL falling edge after the last bit of the device
+address, and each later one at the SCL rising edge at which the controller
+acknowledges the byte before it. A read that clears flags (``STATUS``)
+therefore clears only what is sent, and the address steps past the last byte
+sent even when the controller does not acknowledge it.
