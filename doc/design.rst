@@ -109,14 +109,15 @@ Pops of one port by cycle 87, every port busy               5            10
 Pops of one port by cycle 87, served alone                  20           20
 ==========================================================  ===========  ===========
 
-The merge issues one entry a cycle over all ports, because the voter takes
-one vote a cycle, and it serves first the ports that have not reached the
-oldest open crossing. With every port at the ready limit the budget does not
-close in either build, and with one port at the limit and served alone it is
-three pops short. These are overload cases: the crossing is force-closed at
+The merge issues at most one cluster a cycle over all ports, because the voter
+takes at most one vote a cycle, and only three in four cycles once its sweep
+credit is full (msf_voter). It serves first the ports that have not reached
+the oldest open crossing. With every port at the ready limit the budget does
+not close in either build, and with one port at the limit and served alone it
+is three pops short. These are overload cases: the crossing is force-closed at
 cycle 90 and any of its clusters still queued are dropped and counted, as the
-interface specification allows. At the loss target's occupancy (Poisson mean
-6 clusters per crossing) the entries ahead of the last cluster of a crossing
+interface specification allows. At the loss target's occupancy (Poisson mean 6
+clusters per crossing) the entries ahead of the last cluster of a crossing
 stay well below these bounds, and the loss runs (``make loss``) require that
 no crossing is force-closed in 100,000 crossings of each build.
 
