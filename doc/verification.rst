@@ -507,6 +507,32 @@ build) counts as found when one segment of its crossing was fitted to at least
 the finding. How close the fitted line lies to the track depends on the
 chamber's strip resolution and is not part of it.
 
+``make efficiency`` runs 20,000 crossings of each build with seed 1 and sends a
+track in every even crossing. The bank holds the settings below. Each offset
+is ``z`` times the centre slope of its bin, rounded, where bin s of NS spans
+16 / NS eighths of a strip per z unit from -8. The coefficients are computed
+from ``Z_POS`` as in the interface specification (Fit arithmetic).
+
+=========================  ========================  ========================
+Setting                    Large build               Small build
+=========================  ========================  ========================
+``Z_POS`` of layers 0 up   -112 to 112, step 32      -48 to 48, step 32
+``THRESHOLD``              3                         2
+``CLUSTER_WIDTH``          3                         3
+``ROAD_WIDTH``             48                        64
+``MIN_LAYERS``             4                         3
+Layers a track misses      0 to 2, at random         0 or 1, at random
+=========================  ========================  ========================
+
+A track has a slope drawn uniformly from -8 to 8 eighths of a strip per z unit,
+which is plus or minus 45 degrees with z in strip pitches, and an intercept at
+z = 0 drawn uniformly over the chamber, at least ``8 * max|z| + 24`` eighths of
+a strip from either edge. Every cluster, of a track or of noise, is 1 to 3
+strips wide at random and arrives with a lateness drawn uniformly from 0 to 6,
+inside its window. Noise occupancy of 5% per layer means that each layer
+carries a noise cluster at a random strip in 5% of the crossings, drawn
+independently for every layer and crossing.
+
 Fit accuracy. For every segment the checker repeats the least-squares fit of
 the segment's own hits in double precision with NumPy and compares slope and
 intercept in units of their least significant bits. The accuracy rule holds
