@@ -289,9 +289,9 @@ cycle, counting the clusters and markers written ahead of each late cluster,
 to stay inside the close budget of the design document. The runs of
 ``queue_limit`` go past it. Its first two cases hold the late port at its
 ready limit, and the late cluster is taken at the first cycle with ready high
-from cycle 54 on. The interface specification states no load below which a
-late cluster behind later traffic is never dropped, so ``queue_limit``
-expects what the reference model predicts, which is no drop. Both tests fail
+from cycle 54 on. The interface specification counts such a burst as overload but gives no
+exact bound, so ``queue_limit`` expects what the reference model predicts,
+which is no drop. Both tests fail
 unless every late cluster is transferred at lateness 6, and require no late
 hit, queue drop, forced close or hit-buffer overflow and every frame equal to
 the model. ``queue_limit`` also requires ready to fall on the late port of its

@@ -195,20 +195,20 @@ or a weakness found so far. Tests that fail are listed in
 `TOP_KNOWN_FAILING` in `dv/tb/top.mk` and run by `make test-known`, which
 reports them without failing. Nothing here fails CI.
 
-- `large:pairs:1` fails (`TOP_KNOWN_FAILING`, never passed): 3 forced
-  closes (crossings 117, 121 and 122) and 4 queue drops, so 3 frames differ
-  from the reference model. Those crossings carry cluster-width-1 traffic
-  after the apply of crossing 110 together with background tracks. A trace
-  found every cycle from crossing 117 to 133 granted, about 156 clusters in
-  168 vote cycles, and the last cluster of crossing 117 (sent six crossings
-  late) written behind 17 entries of later crossings, so it is still queued
-  at its vote deadline. A grant that serves first the ports still holding a
-  cluster of the oldest open crossing was built and run (DR-30 in
-  `doc/design_review.rst` keeps the case) and made this run worse, 5 forced
-  closes and 5 drops, because a crossing gains the preference only once the
-  one before it closes, so one crossing that runs to its deadline starves
-  the next. It also cost 10 ps on the merge's worst path before placement.
-  It was not taken. The small run passes.
+- `large:pairs_width_one:1` fails (`TOP_KNOWN_FAILING`): cluster-width-1
+  pairs in crossings 118 to 124 after the apply of crossing 110, with tracks
+  in crossings 113 to 125, give 3 forced closes (crossings 117, 121 and 122)
+  and 3 queue drops, and the frames of crossings 117 and 121 differ from the
+  reference model. The part was split out of `pairs`, which failed as a whole
+  in the large build and has never passed there with these cases. A trace of
+  the whole run found every cycle from crossing 117 to 133 granted, about 156
+  clusters in 168 vote cycles, and the last cluster of crossing 117 (sent six
+  crossings late) written behind 17 entries of later crossings, so it is
+  still queued at its vote deadline. A grant that serves first the ports
+  still holding a cluster of the oldest open crossing made the whole run
+  worse, 5 forced closes and 5 drops (DR-30 in `doc/design_review.rst`), and
+  was not taken. `pairs` (every other case, both ready-margin bursts among
+  them) passes in both builds, and so does `small:pairs_width_one:1`.
 - `epoch_in_flight` in the large build failed until its traffic was changed:
   its narrow bank (cluster width 1) got whole tracks in the first crossings
   of the new epoch, so crossings 101 to 108 carried 128 clusters and 197 to
@@ -229,22 +229,20 @@ reports them without failing. Nothing here fails CI.
   build instead, with the same table errors, scrub setting and checks at
   5.88 clusters per crossing, and passes. The sweep reserves one cycle in
   four, twice what it needs.
-- `large:queue_limit:1` and `small:queue_limit:1` fail (`TOP_KNOWN_FAILING`,
-  never passed) in their third case only: every port holds 30 (small) or 9
-  (large) single-strip clusters of crossings 118 to 122 and then sends one
+- `large:queue_limit_every_port:1` and `small:queue_limit_every_port:1`
+  fail (`TOP_KNOWN_FAILING`, never passed): every port holds 9 (large) or 30
+  (small) single-strip clusters of crossings 118 to 122 and then sends one
   cluster of a track in crossing 117 at lateness 6, and 2 clusters are
-  dropped and one crossing force-closed. That case lies past the close
-  budget of `doc/design.rst`, and `doc/interface.rst` (Queue overflow)
-  states no load for late clusters behind later traffic, so the model
-  expects no drop. `queue_budget`, the cases inside the budget, passes in
-  both builds.
+  dropped and one crossing force-closed where the model expects none. That
+  case lies past the close budget of `doc/design.rst` and is overload by
+  `doc/interface.rst` (Queue overflow). `queue_limit` (the two one-port cases
+  at the ready limit) and `queue_budget` pass in both builds.
 - In the large build a cluster sent late on a port, queued behind more than
   about five entries while every port is busy, is dropped at its vote
   deadline even when the total load is below one cluster per cycle, because
   each port's queue is a FIFO that the merge serves round robin.
-  `doc/design.rst` (Close budget) counts such traffic as overload, but
-  `doc/interface.rst` (Queue overflow) promises only no drop at the loss
-  target's occupancy and does not state that limit.
+  `doc/design.rst` (Close budget) and `doc/interface.rst` (Queue overflow)
+  count such a burst as overload.
 - `c_fcmd_double_dropped_*` count a double error only when it lies two bits
   from exactly one command's codeword (10 of the 28 two-bit errors of each
   command), because the decoder cannot tell which command the others came
