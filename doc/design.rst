@@ -485,10 +485,13 @@ valid ones into slots 0 to 3 and registers them with their count in the write
 stage, which writes them into the 32-entry queue at the write pointer in one
 cycle. The queue takes four entries a cycle and never spills into the next
 cycle. The write stage keeps the array write and the pointer and level
-updates off the cluster logic. The queue presents its head entry from a
-register that is loaded with the next entry when the head is popped, or with
-slot 0 of the write stage when the queue runs empty, so the merge's pop
-decision in each cycle starts at flops instead of the array read.
+updates off the cluster logic. The head register of the queue is placed in
+the merge. The queue offers the entry that follows the head
+(``follow_entry``), which is the second entry or, with at most one entry
+queued, slot 0 of the write stage. The merge loads it when it pops the head
+or when the queue is empty, so the pop decision starts at flops in the merge
+and no path runs from a port of the merge through the parity check and the
+grant to ``head_pop``.
 
 Ready is a register. It is high in the next cycle when the port is live and
 the entries the port may still write without a new transfer, its owed
@@ -581,7 +584,8 @@ Signal                   Dir  W               Meaning
                                               cycle after the request
 ``mask_rd_err``          in   1               with ``mask_rd_bit``
 ``head_valid``           out  1               queue not empty
-``head_entry``           out  ENTRY_W         entry at the head
+``follow_entry``         out  ENTRY_W         entry that becomes the head after a
+                                              pop or in an empty queue
 ``head_pop``             in   1               removes the head
 ``marker_drained``       out  16              bit c: the marker of the crossing in slot
                                               c is written and its last cluster has left
@@ -603,8 +607,8 @@ Signal                   Dir  W               Meaning
 
 The queue's marker, sequence and bank fields carry the entry parity above,
 in the write stage (``g_port[p].u_intake_port.write_entry_reg``), in the array
-(``g_port[p].u_intake_port.u_queue.mem``) and in the head register
-(``g_port[p].u_intake_port.u_queue.head_reg``), at bits
+(``g_port[p].u_intake_port.u_queue.mem``) and in the head register in the
+merge (``u_merge.head_entry_reg``, entry p from bit ``p x ENTRY_W``), at bits
 ``[CENT_W+11:CENT_W+1]`` of an entry under ``msf_top``. An upset in any copy
 of an entry is found by the merge when the entry is at the head, and the
 entry is dropped there and counted in ``QUEUE_PARITY_DROPS``. The array slot
@@ -708,9 +712,10 @@ register empty in phase 0 of R. Whatever it pops in that cycle is discarded
 unreported, so neither a queue drop nor a forced close of a discarded crossing
 is counted.
 
-Every register of the merge is voted. The output register is voted as a
-whole, because its cluster, close and drop each carry a valid bit and a
-crossing that would otherwise move an operation into another crossing. Widths
+Every register of the merge except the head registers is voted. The output
+register is voted as a whole, because its cluster, close and drop each carry
+a valid bit and a crossing that would otherwise move an operation into
+another crossing. Widths
 are for the large build, with the small build in parentheses, and fields are
 listed from the most significant end.
 
@@ -734,15 +739,17 @@ Instance (under ``msf_top``)           Width     Fields
                                                  its crossing (8)
 =====================================  ========  ==============================================
 
-The entry parity of the queue head is checked here and belongs to the port
-queue (``g_port[p].u_intake_port.u_queue.mem``, bits ``[CENT_W+11:CENT_W+1]`` of an
+The merge holds the head register of every port queue (``head_entry_reg``,
+P x ``ENTRY_W``), which is neither reset nor voted. The entry parity of each
+head is checked here and belongs to the port queue
+(``g_port[p].u_intake_port.u_queue.mem``, bits ``[CENT_W+11:CENT_W+1]`` of an
 entry).
 
 =======================  ===  ==============  ==========================================
 Signal                   Dir  W               Meaning
 =======================  ===  ==============  ==========================================
 ``head_valid``           in   P
-``head_entry``           in   P x ENTRY_W
+``follow_entry``         in   P x ENTRY_W     loaded into the head register
 ``head_pop``             out  P
 ``marker_drained``       in   P x 16          from the ports
 ``phase``                in   4
@@ -1771,27 +1778,27 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The table gives each unit's row of ``build/pnr/summary.txt`` after ``make
-pnr`` (slacks in ps at 360 MHz, after routing, with the routed parasitics).
+pnr`` (slacks in ps at 360 MHz with the clock uncertainty of Port
+constraints, after routing, with the routed parasitics).
 The cell count excludes tap and filler cells.
 
 ==============  ======  ==========  =========  ========  =========  ========  ====  ======
 Unit            Cells   Area (um2)  WC setup   WC hold   BC setup   BC hold   DRC   Result
 ==============  ======  ==========  =========  ========  =========  ========  ====  ======
-``timer``       2,446   401.5       998        24        1,358      36        0     pass
-``watchdog``    705     94.7        385        29        478        41        0     pass
-``fcmd``        926     136.9       258        26        418        43        0     pass
-``i2c_target``  1,564   249.6       1,311      25        1,498      35        0     pass
-``merge``       1,907   274.3       5          25        303        36        0     pass
+``timer``       2,461   404.1       910        28        1,288      28        0     pass
+``watchdog``    717     94.8        327        27        422        31        0     pass
+``fcmd``        946     138.5       185        25        358        25        0     pass
+``i2c_target``  1,594   250.7       1,261      29        1,449      19        0     pass
+``merge``       2,208   312.3       124        29        331        27        0     pass
 ==============  ======  ==========  =========  ========  =========  ========  ====  ======
 
 The worst setup paths of the fast-command decoder (``phase`` to
 ``apply_receive``) and the watchdog (``phase`` to
 ``watchdog_resync_early``) go from an input straight to an output, inside
-the 20% of the period that the port budgets leave for such a path. So does
-the merge's, from ``head_entry`` (the parity tree of port 1's head) to
-``head_pop[0]`` through 11 logic levels, with 5 ps to spare at WC. Its
-earlier worst path, from ``seq`` to ``head_pop``, was removed by registering
-the forced-close decision a phase early (``u_deadline``).
+the 20% of the period that the port budgets leave for such a path. So does the
+merge's, from ``head_valid`` through the grant to ``head_pop`` (9 logic
+levels, +124 ps at WC). Its head registers are its own, so the entry
+parity no longer starts at a port.
 
 The configuration unit now elaborates at 64 strips, because the strip-mask
 address has no word field when a layer's mask fits one word. Yosys reads it

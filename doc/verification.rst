@@ -634,11 +634,9 @@ the stage, and only that crossing may differ from the model.
 Every tenth upset also flips two lane stage fields in one cycle, either in two
 lanes or in two stages of one lane (two fields under one stage parity would
 cancel), and both must count. Another tenth flips the parity of the head
-entries of ports 0 and 1 in one cycle. The head register has no backdoor name,
-so the flip goes onto the port's ``head_entry`` output, as a deposit when that
-output is the register itself and as a force held to the next falling edge
-otherwise. Both entries must leave their ports with bad parity, and the merge
-must report two parity drops in one cycle.
+entries of ports 0 and 1 in one cycle, in their head registers in the merge.
+Both entries must leave their ports with bad parity, and the merge must
+report two parity drops in one cycle.
 
 The ``sweep_upsets`` test drops two voter sweeps issued in consecutive
 cycles, 40 times, alternating between one lane and two lanes, while the

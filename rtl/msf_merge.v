@@ -16,7 +16,7 @@ module msf_merge #(
     input                                   rst,
     input                                   resync_load_early,
     input  [                 NUM_PORTS-1:0] head_valid,
-    input  [         NUM_PORTS*ENTRY_W-1:0] head_entry,
+    input  [         NUM_PORTS*ENTRY_W-1:0] follow_entry,
     output [                 NUM_PORTS-1:0] head_pop,
     input  [NUM_PORTS*`MSF_TRACK_SLOTS-1:0] marker_drained,
     input  [              `MSF_PHASE_W-1:0] phase,
@@ -49,6 +49,7 @@ module msf_merge #(
   localparam VOTES_W = `MSF_VOTES_MERGE_W;
   localparam TRACK_SLOTS = `MSF_TRACK_SLOTS;
   localparam TRACK_W = `MSF_TRACK_W;
+  localparam HEADS_W = NUM_PORTS * ENTRY_W;
 
   // Entry fields
   localparam LAYER_BIT = `MSF_ENTRY_LAYER_BIT(CENT_W);
@@ -83,6 +84,11 @@ module msf_merge #(
   wire                          close_now;
   wire                          forced_now;
   wire    [          SEQ_W-1:0] close_seq;
+
+  // Port heads
+  reg     [        HEADS_W-1:0] head_entry_reg;
+  reg     [        HEADS_W-1:0] head_entry_next;
+  integer                       load_scan;
 
   // Head classes
   wire    [      NUM_PORTS-1:0] parity_bad;
@@ -198,7 +204,7 @@ module msf_merge #(
       wire               closed;
       wire               marker;
 
-      assign entry = head_entry[head*ENTRY_W+:ENTRY_W];
+      assign entry = head_entry_reg[head*ENTRY_W+:ENTRY_W];
       assign entry_seq = entry[SEQ_LSB+:SEQ_W];
       assign marker = entry[MARKER_BIT];
       assign parity_ok = !(^entry[PARITY_BIT:BANK_BIT]);
@@ -242,7 +248,7 @@ module msf_merge #(
         grant_port  = rotated_port;
       end
     end
-    grant_entry = head_entry[grant_port*ENTRY_W+:ENTRY_W];
+    grant_entry = head_entry_reg[grant_port*ENTRY_W+:ENTRY_W];
   end
 
   // Pick one stale cluster round robin
@@ -279,6 +285,23 @@ module msf_merge #(
   end
 
   assign head_pop = pop;
+
+  // Load each head with the entry behind it when it is popped or its queue is
+  // empty. The head registers are kept here, not in the port queues, so that
+  // head_pop starts at a flop instead of an input port, which would leave the
+  // parity check and the grant only 20% of the period.
+  always @* begin
+    head_entry_next = head_entry_reg;
+    for (load_scan = 0; load_scan < NUM_PORTS; load_scan = load_scan + 1) begin
+      if (pop[load_scan] || !head_valid[load_scan]) begin
+        head_entry_next[load_scan*ENTRY_W+:ENTRY_W] = follow_entry[load_scan*ENTRY_W+:ENTRY_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    head_entry_reg <= head_entry_next;
+  end
 
   // Close the next crossing when every port holds a marker or has drained
   // it. A pending marker is always of an open crossing, so it names the next

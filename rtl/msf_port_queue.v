@@ -15,7 +15,7 @@ module msf_port_queue #(
     input  [     COUNT_W-1:0] wr_count,
     input  [WRITES*WIDTH-1:0] wr_data,
     output                    rd_valid,
-    output [       WIDTH-1:0] rd_data,
+    output [       WIDTH-1:0] rd_follow,
     input                     rd_pop,
     output [         PTR_W:0] level,
     output [       PTR_W-1:0] write_pointer,
@@ -23,17 +23,15 @@ module msf_port_queue #(
     output [             2:0] mismatch
 );
 
-  reg     [WIDTH-1:0] mem              [0:DEPTH-1];
+  reg     [WIDTH-1:0] mem                [0:DEPTH-1];
   wire    [PTR_W-1:0] wr_ptr_reg;
   reg     [PTR_W-1:0] wr_ptr_next;
   wire    [PTR_W-1:0] rd_ptr_reg;
   reg     [PTR_W-1:0] rd_ptr_next;
   wire    [  PTR_W:0] level_reg;
   reg     [  PTR_W:0] level_next;
-  reg     [WIDTH-1:0] head_reg;
-  reg     [WIDTH-1:0] head_next;
   wire    [PTR_W-1:0] second_ptr;
-  wire                head_from_memory;
+  wire                follow_from_memory;
   integer             slot;
 
   // Store the entries of this cycle in order
@@ -92,26 +90,14 @@ module msf_port_queue #(
       .mismatch(mismatch[2])
   );
 
-  // Keep a registered copy of the head entry, so that the pop decision does
-  // not wait for the array read. The next head is the entry after a popped
-  // one or, when the queue runs empty, the first entry written now.
+  // Offer the entry that becomes the head when the head is popped, which is
+  // the second entry or, with at most one queued, slot 0 of the write stage.
+  // That slot also fills an empty queue. The head register is in the merge.
   assign second_ptr = rd_ptr_reg + {{(PTR_W - 1) {1'b0}}, 1'b1};
-  assign head_from_memory = (level_reg > {{PTR_W{1'b0}}, rd_pop});
-
-  always @* begin
-    if (head_from_memory) begin
-      head_next = rd_pop ? mem[second_ptr] : head_reg;
-    end else begin
-      head_next = wr_data[0+:WIDTH];
-    end
-  end
-
-  always @(posedge clk) begin
-    head_reg <= head_next;
-  end
+  assign follow_from_memory = (level_reg > {{PTR_W{1'b0}}, 1'b1});
+  assign rd_follow = follow_from_memory ? mem[second_ptr] : wr_data[0+:WIDTH];
 
   assign rd_valid = (level_reg != {(PTR_W + 1) {1'b0}});
-  assign rd_data  = head_reg;
   assign level    = level_reg;
   assign write_pointer = wr_ptr_reg;
   assign read_pointer  = rd_ptr_reg;

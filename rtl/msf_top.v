@@ -102,7 +102,7 @@ module msf_top #(
 
   // Intake ports
   wire [NUM_PORTS-1:0] head_valid;
-  wire [NUM_PORTS*ENTRY_W-1:0] head_entry;
+  wire [NUM_PORTS*ENTRY_W-1:0] follow_entry;
   wire [NUM_PORTS-1:0] head_pop;
   wire [NUM_PORTS*`MSF_TRACK_SLOTS-1:0] marker_drained;
   wire [NUM_PORTS-1:0] late_valid;
@@ -368,7 +368,7 @@ module msf_top #(
           .mask_rd_bit(mask_rd_bit[2*port+:2]),
           .mask_rd_err(mask_rd_err[port]),
           .head_valid(head_valid[port]),
-          .head_entry(head_entry[port*ENTRY_W+:ENTRY_W]),
+          .follow_entry(follow_entry[port*ENTRY_W+:ENTRY_W]),
           .head_pop(head_pop[port]),
           .marker_drained(marker_drained[port*`MSF_TRACK_SLOTS+:`MSF_TRACK_SLOTS]),
           .late_valid(late_valid[port]),
@@ -393,7 +393,7 @@ module msf_top #(
       .rst(rst),
       .resync_load_early(resync_load_early),
       .head_valid(head_valid),
-      .head_entry(head_entry),
+      .follow_entry(follow_entry),
       .head_pop(head_pop),
       .marker_drained(marker_drained),
       .phase(phase),

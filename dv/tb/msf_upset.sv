@@ -100,6 +100,21 @@ package msf_upset_pkg;
     return intake_ports - 1;
   endfunction
 
+  // Port number N of a path through g_port[N], or -1
+  function automatic int port_number(string path);
+    string part = "g_port[";
+    int value = -1;
+    for (int i = 0; i + part.len() <= path.len(); i++) begin
+      if (path.substr(i, i + part.len() - 1) != part) continue;
+      value = 0;
+      for (int j = i + part.len(); j < path.len() && path[j] >= "0" && path[j] <= "9"; j++) begin
+        value = 10 * value + int'(path[j] - "0");
+      end
+      break;
+    end
+    return value;
+  endfunction
+
   function automatic int find_port(string path);
     foreach (port_path[i]) if (port_path[i] == path) return i;
     return -1;
@@ -140,15 +155,16 @@ bind msf_ram_1r1w msf_ram_upset_hook #(
 
 // Flip hook for the port queues
 // The flip lands in a protected field (bank, sequence, marker or parity) of a queued entry, in
-// the head register for the entry at the head and in the array for the others, and the hook
-// notes which pop of its port will carry the entry. The entry in the array at the read pointer
-// is a dead copy of the head, so it is never picked.
+// the merge's head register of the port for the entry at the head and in the array for the
+// others, and the hook notes which pop of its port will carry the entry. The entry in the array
+// at the read pointer is a dead copy of the head, so it is never picked.
 module msf_queue_upset_hook #(
     parameter CENT_W = 12
 ) (
     input clk
 );
 
+  localparam ENTRY_W = CENT_W + 12;
   localparam FIELD_LSB = CENT_W + 1;
   localparam FIELD_BITS = 11;
 
@@ -158,6 +174,7 @@ module msf_queue_upset_hook #(
   int position;
   int slot;
   int field_bit;
+  int head_lsb;
   string port_path;
   string suffix = ".u_queue.u_upset_hook";
 
@@ -177,10 +194,12 @@ module msf_queue_upset_hook #(
         slot = (int'(msf_port_queue.u_rd_ptr.q) + position) % `MSF_FIFO_DEPTH;
         field_bit = FIELD_LSB + msf_upset_pkg::pending_field_bit % FIELD_BITS;
 
-        // Flip the head register or an array entry behind it
+        // Flip the head register in the merge or an array entry behind it
         if (position == 0) begin
-          msf_upset_pkg::flipped_word = 256'(msf_port_queue.head_reg);
-          msf_port_queue.head_reg[field_bit] = ~msf_port_queue.head_reg[field_bit];
+          head_lsb = ENTRY_W * msf_upset_pkg::port_number(port_path);
+          msf_upset_pkg::flipped_word = 256'(tb_top.dut.u_merge.head_entry_reg[head_lsb+:ENTRY_W]);
+          tb_top.dut.u_merge.head_entry_reg[head_lsb+field_bit] =
+              ~tb_top.dut.u_merge.head_entry_reg[head_lsb+field_bit];
         end else begin
           msf_upset_pkg::flipped_word = 256'(msf_port_queue.mem[slot]);
           msf_port_queue.mem[slot][field_bit] = ~msf_port_queue.mem[slot][field_bit];
@@ -275,14 +294,15 @@ module msf_entry_monitor #(
 
 endmodule
 
+// The head register of each port is in the merge
 bind msf_intake_port msf_entry_monitor #(
-    .ENTRY_W($bits(head_entry))
+    .ENTRY_W(ENTRY_W)
 ) u_entry_monitor (
     .clk(clk),
     .rst(rst),
     .head_valid(head_valid),
     .head_pop(head_pop),
-    .head_entry(head_entry)
+    .head_entry(tb_top.dut.u_merge.head_entry_reg[PORT_INDEX*ENTRY_W+:ENTRY_W])
 );
 
 // Parity drops reported by the merge
@@ -516,8 +536,6 @@ module msf_upset #(
   int head_pairs_missed = 0;
   int head_pair_cycle[$];
   int stage_pairs = 0;
-  logic head_value_0;
-  logic head_value_1;
 
   // Sweeps dropped in consecutive cycles, in one lane and in two
   int sweep_doubles[2] = '{0, 0};
@@ -552,29 +570,14 @@ module msf_upset #(
     return int'(tb_top.dut.counters[16*index+:16]);
   endfunction
 
-  // Port number N of a path through g_port[N], or -1
-  function automatic int port_number(string path);
-    string part = "g_port[";
-    int value = -1;
-    for (int i = 0; i + part.len() <= path.len(); i++) begin
-      if (path.substr(i, i + part.len() - 1) != part) continue;
-      value = 0;
-      for (int j = i + part.len(); j < path.len() && path[j] >= "0" && path[j] <= "9"; j++) begin
-        value = 10 * value + int'(path[j] - "0");
-      end
-      break;
-    end
-    return value;
-  endfunction
-
   // Entry monitor and queue hook of port N
   function automatic int monitor_of(int number);
-    foreach (msf_upset_pkg::port_path[i]) if (port_number(msf_upset_pkg::port_path[i]) == number) return i;
+    foreach (msf_upset_pkg::port_path[i]) if (msf_upset_pkg::port_number(msf_upset_pkg::port_path[i]) == number) return i;
     return -1;
   endfunction
 
   function automatic int queue_of(int number);
-    foreach (msf_upset_pkg::queue_path[i]) if (port_number(msf_upset_pkg::queue_path[i]) == number) return i;
+    foreach (msf_upset_pkg::queue_path[i]) if (msf_upset_pkg::port_number(msf_upset_pkg::queue_path[i]) == number) return i;
     return -1;
   endfunction
 
@@ -1279,18 +1282,14 @@ module msf_upset #(
   endtask
 
   // Flip the parity of the head entries of ports 0 and 1 in the same cycle
-  // The head register has no backdoor name, so the flip goes onto the port's head_entry output.
-  // A force released at once deposits the flip when that output is the register itself. When
-  // the output is a wire behind it, the force is held until the next falling edge, past the
-  // clock edge at which the merge must pop both heads.
   task automatic upset_heads(int tries);
+    localparam int EntryW = CentW + 12;
     int monitor[2];
     int pop[2];
     logic [63:0] original[2];
     int cycle;
     int owner;
     bit marker;
-    bit held;
     monitor[0] = monitor_of(0);
     monitor[1] = monitor_of(1);
     if (monitor[0] < 0 || monitor[1] < 0) begin
@@ -1303,8 +1302,8 @@ module msf_upset #(
           tb_top.dut.g_port[1].u_intake_port.head_valid !== 1'b1)
         continue;
       cycle = int'(cycle_count);
-      original[0] = 64'(tb_top.dut.g_port[0].u_intake_port.head_entry);
-      original[1] = 64'(tb_top.dut.g_port[1].u_intake_port.head_entry);
+      original[0] = 64'(tb_top.dut.u_merge.head_entry_reg[0+:EntryW]);
+      original[1] = 64'(tb_top.dut.u_merge.head_entry_reg[EntryW+:EntryW]);
       pop[0] = msf_upset_pkg::port_pops[monitor[0]];
       pop[1] = msf_upset_pkg::port_pops[monitor[1]];
 
@@ -1313,25 +1312,10 @@ module msf_upset #(
       if (original[0][ParityBit] != ^original[0][MarkerBit:CentW+1] ||
           original[1][ParityBit] != ^original[1][MarkerBit:CentW+1])
         continue;
-      head_value_0 = ~original[0][ParityBit];
-      head_value_1 = ~original[1][ParityBit];
 
       // Flip both heads
-      force tb_top.dut.g_port[0].u_intake_port.head_entry[ParityBit] = head_value_0;
-      force tb_top.dut.g_port[1].u_intake_port.head_entry[ParityBit] = head_value_1;
-      #1;
-      release tb_top.dut.g_port[0].u_intake_port.head_entry[ParityBit];
-      release tb_top.dut.g_port[1].u_intake_port.head_entry[ParityBit];
-      #1;
-      held = tb_top.dut.g_port[0].u_intake_port.head_entry[ParityBit] !== head_value_0 ||
-          tb_top.dut.g_port[1].u_intake_port.head_entry[ParityBit] !== head_value_1;
-      if (held) begin
-        force tb_top.dut.g_port[0].u_intake_port.head_entry[ParityBit] = head_value_0;
-        force tb_top.dut.g_port[1].u_intake_port.head_entry[ParityBit] = head_value_1;
-        @(negedge clk);
-        release tb_top.dut.g_port[0].u_intake_port.head_entry[ParityBit];
-        release tb_top.dut.g_port[1].u_intake_port.head_entry[ParityBit];
-      end
+      tb_top.dut.u_merge.head_entry_reg[ParityBit] = ~original[0][ParityBit];
+      tb_top.dut.u_merge.head_entry_reg[EntryW+ParityBit] = ~original[1][ParityBit];
 
       // Follow both entries to the merge like the queued ones
       foreach (monitor[port]) begin
@@ -1343,9 +1327,8 @@ module msf_upset #(
         entry_port.push_back(msf_upset_pkg::port_path[monitor[port]]);
         entry_flip.push_back(64'(1) << ParityBit);
         entry_value.push_back(original[port] ^ entry_flip[$]);
-        entry_note.push_back($sformatf("cycle %0d head of port %0d, %s of crossing %0d, parity bit%s",
-                                       cycle, port, marker ? "marker" : "cluster", owner,
-                                       held ? ", forced for one cycle" : ""));
+        entry_note.push_back($sformatf("cycle %0d head of port %0d, %s of crossing %0d, parity bit",
+                                       cycle, port, marker ? "marker" : "cluster", owner));
         entries_injected++;
         entry_kinds[marker]++;
       end
@@ -1470,7 +1453,7 @@ module msf_upset #(
         end
       end
       $display("upset: crossing %0d lost its marker on port %0d in cycle %0d, the next marker left in cycle %0d, the crossing closed in cycle %0d%s, deadline %0d",
-               marker_xing[i], port_number(msf_upset_pkg::port_path[marker_port[i]]), marker_left[i],
+               marker_xing[i], msf_upset_pkg::port_number(msf_upset_pkg::port_path[marker_port[i]]), marker_left[i],
                next_left, closed, forced ? " (forced)" : "", deadline);
 
       // Judge the close against the next marker and the deadline

@@ -62,7 +62,7 @@ module tb_merge #(
   logic clk = 1'b0;
   logic rst = 1'b1;
   logic [P-1:0] head_valid;
-  logic [P*ENTRY_W-1:0] head_entry;
+  logic [P*ENTRY_W-1:0] follow_entry;
   wire [P-1:0] head_pop;
   logic [`MSF_PHASE_W-1:0] phase;
   logic [7:0] seq;
@@ -97,7 +97,7 @@ module tb_merge #(
       .rst               (rst),
       .resync_load_early (resync_load_early),
       .head_valid        (head_valid),
-      .head_entry        (head_entry),
+      .follow_entry      (follow_entry),
       .head_pop          (head_pop),
       .marker_drained    ('0),
       .phase             (phase),
@@ -273,8 +273,26 @@ module tb_merge #(
     vote_stall = !in_reset && stall_plan.exists(cycle);
     for (int port = 0; port < P; port++) begin
       head_valid[port] = !in_reset && (queues[port].size() > 0);
-      head_entry[port*ENTRY_W+:ENTRY_W] = head_valid[port] ? queues[port][0].bits :
-          ENTRY_W'({$urandom, $urandom});
+    end
+  endfunction
+
+  // Offer each port's entry for the next cycle, which the merge loads into its
+  // head register when it pops the head or the queue is empty. It is the second
+  // queued entry or the first one written in the next cycle.
+  function automatic void drive_follow();
+    for (int port = 0; port < P; port++) begin
+      logic [ENTRY_W-1:0] bits = ENTRY_W'({$urandom, $urandom});
+      if (queues[port].size() > 1) begin
+        bits = queues[port][1].bits;
+      end else if (planned.exists(cycle + 1)) begin
+        foreach (planned[cycle+1][i]) begin
+          if (planned[cycle+1][i].port == port) begin
+            bits = planned[cycle+1][i].bits;
+            break;
+          end
+        end
+      end
+      follow_entry[port*ENTRY_W+:ENTRY_W] = bits;
     end
   endfunction
 
@@ -437,6 +455,7 @@ module tb_merge #(
 
   // One clock cycle
   task automatic tick();
+    drive_follow();
     @(posedge clk);
     #1;
     cycle++;
@@ -833,7 +852,9 @@ module tb_merge #(
       plan_markers((when - WINDOW_CLOSE) / XING_CYCLES);
     end
 
-    // Clusters of recent live crossings
+    // Clusters of recent live crossings. Nothing is written in the cycle after
+    // a resync, because a port flushes its queue together with the writes of
+    // the resync cycle.
     for (int n = 0; n < 2; n++) begin
       int roll = $urandom_range(0, 99);
       if (roll < load_pct - 100 * n) begin
@@ -841,7 +862,7 @@ module tb_merge #(
         int late = ($urandom_range(0, 3) == 0) ? $urandom_range(0, MAX_LATENESS) : 0;
         int target = when / XING_CYCLES - late;
         if (target >= first_live_now && when - XING_CYCLES * target < WINDOW_CLOSE &&
-            queues[port].size() < QUEUE_FILL_LIMIT) begin
+            queues[port].size() < QUEUE_FILL_LIMIT && when != resync_at + 1) begin
           plan_cluster(when, make_cluster(port, target));
         end
       end

@@ -171,15 +171,17 @@ Unless a row names an earlier revision, it was measured on this revision.
 | Same test on the RTL | as above | the same figures, 4 to 11 s of simulation | `make gl-test-rtl` |
 
 Layout of each unit at the reduced sizes (`make pnr`, slacks in ps after
-routing, no unrouted net in any finished row):
+routing with 50 ps setup and 20 ps hold clock uncertainty, no unrouted net
+in any finished row). The unfinished rows were run before the clock
+uncertainty was set.
 
 | Unit | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| timer | 2,446 | 401.5 | 998 | 24 | 1,358 | 36 | 0 | pass |
-| watchdog | 705 | 94.7 | 385 | 29 | 478 | 41 | 0 | pass |
-| fast-command decoder | 926 | 136.9 | 258 | 26 | 418 | 43 | 0 | pass |
-| I2C target | 1,564 | 249.6 | 1,311 | 25 | 1,498 | 35 | 0 | pass |
-| merge | 1,907 | 274.3 | 5 | 25 | 303 | 36 | 0 | pass |
+| timer | 2,461 | 404.1 | 910 | 28 | 1,288 | 28 | 0 | pass |
+| watchdog | 717 | 94.8 | 327 | 27 | 422 | 31 | 0 | pass |
+| fast-command decoder | 946 | 138.5 | 185 | 25 | 358 | 25 | 0 | pass |
+| I2C target | 1,594 | 250.7 | 1,261 | 29 | 1,449 | 19 | 0 | pass |
+| merge | 2,208 | 312.3 | 124 | 29 | 331 | 27 | 0 | pass |
 | voter | 46,125 | | +293 after clock tree | | | | | stopped in global routing |
 | configuration unit | 51,691 | | +262 after global routing | | | | 2,705 at half of the first detailed-routing pass | stopped in detailed routing |
 | counters | 7,861 | | +960 after global routing | | | | 944 after the first detailed-routing pass | stopped in detailed routing |
@@ -261,13 +263,12 @@ reports them without failing. Nothing here fails CI.
   87, which at the ready limit does not cover every port busy at once and
   is three pops short for one port served alone. The flood test therefore
   floods every port, because one flooded port no longer forces a close.
-- The merge's unit layout passes with 5 ps of setup slack at WC (`make pnr
-  PNR_UNIT=merge`), on a path from `head_entry` through the entry parity and
-  the round-robin grant to `head_pop`, which runs from an input straight to
-  an output and so gets the 20% of the period that the two port budgets
-  leave. Its earlier failing path from `seq` was removed by registering the
-  forced-close decision a phase early. Its per-cycle vote count is now 4
-  bits, and the merge has not been laid out again since.
+- The merge holds the head register of each port queue, which is neither
+  reset nor voted, so that `head_pop` starts at flops. An upset there is
+  caught by the entry parity like one in the queue. The upset test's flip
+  of that register now lands in the merge, so the `dr5_upsets` logs differ
+  from the earlier ones in the order of a few records, while the other
+  top-level logs of the runs compared are byte-identical.
 - Unit layouts not finished: the configuration unit (51,691 cells) passed
   clock-tree synthesis and global routing with +262 ps of setup slack at the
   flow's corner and had 2,705 violations halfway through its first
