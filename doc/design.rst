@@ -489,9 +489,9 @@ updates off the cluster logic. The head register of the queue is placed in
 the merge. The queue offers the entry that follows the head
 (``follow_entry``), which is the second entry or, with at most one entry
 queued, slot 0 of the write stage. The merge loads it when it pops the head
-or when the queue is empty, so the pop decision starts at flops in the merge
-and no path runs from a port of the merge through the parity check and the
-grant to ``head_pop``.
+or when the queue is empty. The parity check and the crossing compare of the
+pop decision therefore start at flops in the merge, and they are off the
+paths from its input ports to ``head_pop``.
 
 Ready is a register. It is high in the next cycle when the port is live and
 the entries the port may still write without a new transfer, its owed
@@ -715,9 +715,8 @@ is counted.
 Every register of the merge except the head registers is voted. The output
 register is voted as a whole, because its cluster, close and drop each carry
 a valid bit and a crossing that would otherwise move an operation into
-another crossing. Widths
-are for the large build, with the small build in parentheses, and fields are
-listed from the most significant end.
+another crossing. Widths are for the large build, with the small build in
+parentheses, and fields are listed from the most significant end.
 
 =====================================  ========  ==============================================
 Instance (under ``msf_top``)           Width     Fields
