@@ -1152,22 +1152,19 @@ Results
 ~~~~~~~
 
 ``make test COVERAGE=1`` and ``make coverage`` in a fresh clone, in the
-``.ci/run`` timed below, gave over 109 runs:
+``.ci/run`` timed below, gave over 115 runs:
 
 ==========  ====================  ====================
 Build       Lines                 Branches
 ==========  ====================  ====================
-Large       845 of 847 (99.76%)   559 of 568 (98.42%)
-Small       845 of 847 (99.76%)   562 of 568 (98.94%)
-Reduced     717 of 847 (84.65%)   461 of 568 (81.16%)
-All         845 of 847 (99.76%)   563 of 568 (99.12%)
+Large       847 of 849 (99.76%)   559 of 568 (98.42%)
+Small       847 of 849 (99.76%)   562 of 568 (98.94%)
+Reduced     719 of 849 (84.69%)   461 of 568 (81.16%)
+All         847 of 849 (99.76%)   563 of 568 (99.12%)
 ==========  ====================  ====================
 
 The reduced build runs only ``random`` and ``upsets`` and has no limit.
-Every cover point of the test plan was hit in both shipped builds. In that
-run the large ``epoch_in_flight`` was still listed as failing, and the
-large build's two six-in-flight points were reached by the random traffic of
-``fcmd`` alone.
+Every cover point of the test plan was hit in both shipped builds.
 
 ``epoch_in_flight`` passes in both builds and hits ``c_apply_six_in_flight``
 and ``c_apply_six_then_refused`` in the coverage testbench of each build, in
@@ -1246,26 +1243,22 @@ first, longest first, so the long register and reset runs no longer start
 last.
 
 A whole ``.ci/run`` of this revision in a fresh clone with an empty home
-folder passed in 3,599 s on the 8-core machine. A large synthesis with two
-cores, a unit layout with three and two single-core simulations ran beside
-it all the time, so a machine of its own takes less. The proofs run beside
-the tests at low priority:
+folder passed in 1,231 s on the 8-core machine, with nothing else running.
+The proofs run beside the tests at low priority:
 
 =============================================  ==========  ========
 Step                                           Jobs        Time
 =============================================  ==========  ========
-``make lint``                                  8           56 s
-``make elab``                                  8           31 s
-``make test COVERAGE=1``                       8           2,671 s
-``make formal``, beside the tests              ``JOBS=2``  298 s
-``make mutants-prove``, beside the tests       1           240 s
-``make coverage``                              1           13 s
-``make mutants``                               ``JOBS=8``  828 s
+``make lint``                                  8           28 s
+``make elab``                                  8           16 s
+``make test COVERAGE=1``                       8           823 s
+``make formal``, beside the tests              ``JOBS=2``  155 s
+``make mutants-prove``, beside the tests       1           129 s
+``make coverage``                              1           5 s
+``make mutants``                               ``JOBS=8``  359 s
 =============================================  ==========  ========
 
-In ``make test COVERAGE=1`` the 17 testbench builds took the first 30
-minutes, and the long register and reset runs the rest. ``make mutants``
-killed 47 rows and listed 5 as equivalent and 2 as waived.
+``make mutants`` killed 47 rows and listed 5 as equivalent and 2 as waived.
 
 Formal
 ------
