@@ -285,8 +285,8 @@ reports them without failing. Nothing here fails CI.
   clock uncertainty, and passes (+525 ps). The merge change is not in it.
   `make synth-small` has not been run.
 - The netlist of `make gl-test` and `make gl-reset` was synthesized from
-  the RTL before the queue-entry field macros and the merge's four-bit vote
-  count. Neither check injects upsets, so the offset decoder's check-bit
+  the RTL before the queue-entry field macros, the merge's four-bit vote
+  count and the head registers in the merge. Neither check injects upsets, so the offset decoder's check-bit
   path is not exercised at gate level, and the run has no pair at the last
   strip, so the `PAIRS_AT_LAST_STRIP` read compares zero with zero (it still
   tells the index apart from `LATE_HITS`, which reads 199).
