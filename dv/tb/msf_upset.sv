@@ -164,7 +164,7 @@ module msf_queue_upset_hook #(
     input clk
 );
 
-  localparam ENTRY_W = CENT_W + 12;
+  localparam ENTRY_W = `MSF_ENTRY_W(CENT_W);
   localparam FIELD_LSB = CENT_W + 1;
   localparam FIELD_BITS = 11;
 
@@ -462,6 +462,7 @@ module msf_upset #(
   localparam int TagLsb = NUM_LAYERS + 3;
   localparam int SpacingCycles = 3;
   localparam bit Large = NUM_LAYERS == 8;
+  localparam int EntryW = `MSF_ENTRY_W(CentW);
   localparam int ParityBit = CentW + 11;
   localparam int MarkerBit = CentW + 10;
   localparam int SeqLsb = CentW + 2;
@@ -1283,7 +1284,6 @@ module msf_upset #(
 
   // Flip the parity of the head entries of ports 0 and 1 in the same cycle
   task automatic upset_heads(int tries);
-    localparam int EntryW = CentW + 12;
     int monitor[2];
     int pop[2];
     logic [63:0] original[2];
