@@ -472,5 +472,6 @@ bind msf_intake_port msf_epoch_port_checker #(
     .mask_rd_layer_bit(mask_rd_layer[0]),
     .mask_rd_strip(mask_rd_strip),
     .head_valid(head_valid),
-    .head_entry(tb_top.dut.u_merge.head_entry_reg[PORT_INDEX*ENTRY_W+:ENTRY_W])
+    // The merge holds the head register, so it is named upward in msf_top
+    .head_entry(u_merge.head_entry_reg[PORT_INDEX*ENTRY_W+:ENTRY_W])
 );

@@ -1,5 +1,7 @@
 // Merge checker
 
+`include "msf_defs.vh"
+
 module msf_merge_checker #(
     parameter NUM_PORTS = 4
 ) (
