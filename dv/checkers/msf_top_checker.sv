@@ -157,3 +157,37 @@ module msf_top_checker #(
   endgenerate
 
 endmodule
+
+bind msf_top msf_top_checker #(
+    .NUM_PORTS(NUM_PORTS),
+    .STRIP_W($clog2(NUM_STRIPS)),
+    .LINK_W(LINK_W)
+) u_top_checker (
+    .clk(clk),
+    .rst(rst),
+    .s_hit_valid(s_hit_valid),
+    .s_hit_ready(s_hit_ready),
+    .s_hit_layer(s_hit_layer),
+    .s_hit_strip(s_hit_strip),
+    .s_hit_bcid(s_hit_bcid),
+    .s_hit_bcr(s_hit_bcr),
+    .m_link_data(m_link_data),
+    .resync_load(resync_load),
+    .init_busy(init_busy),
+    .init_busy_copies({
+      u_fcmd.init_busy_reg,
+      u_watchdog.init_busy_reg,
+      u_merge.init_busy_reg,
+      u_voter.init_busy_reg,
+      u_framer.init_busy_reg
+    }),
+    .resync_load_copies({
+      u_watchdog.resync_load_reg,
+      u_merge.resync_load_reg,
+      u_voter.resync_load_reg,
+      u_hitbuf.resync_load_reg,
+      u_collector.resync_load_reg,
+      u_fitter.resync_load_reg,
+      u_framer.resync_load_reg
+    })
+);
