@@ -50,12 +50,12 @@ else
 TB_BUILD := $(BUILD)
 endif
 
-.PHONY: all lint lint-verilator lint-slang lint-header elab test test-unit test-model coverage mutants mutants-check mutants-prove clean
+.PHONY: all lint lint-verilator lint-slang lint-header lint-checkers elab test test-unit test-model coverage mutants mutants-check mutants-prove clean
 
 all: lint test elab
 
 # Lint both shipped builds and the reduced build
-lint: lint-verilator lint-slang lint-header
+lint: lint-verilator lint-slang lint-header lint-checkers
 
 lint-verilator:
 	@echo "lint: verilator large"
@@ -76,6 +76,28 @@ lint-slang:
 lint-header:
 	@echo "lint: register header"
 	$(GCC) -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c sw/msf_regs.h
+
+# Elaborate msf_top of both shipped builds with the bound checkers
+# The voting checker is left out because it needs the upset package of the
+# top-level testbench, so the name check reads every checker. Width warnings
+# are off because the checkers compare in 32-bit integers on purpose.
+CHECKERS_WITH_TB := dv/checkers/msf_tmr_checker.sv
+CHECKERS_ELAB := dv/tb/msf_ecc_pkg.sv \
+                 $(filter-out $(CHECKERS_WITH_TB),$(sort $(wildcard dv/checkers/*.sv)))
+
+lint-checkers:
+	@echo "lint: checker names"
+	@if grep -nE '(\b(tb_top|dut)|\$$root)\.' dv/checkers/*.sv; then \
+	  echo "lint: FAIL a checker names a signal through a testbench"; exit 1; \
+	fi
+	@echo "lint: checkers verilator large"
+	$(VERILATOR) --lint-only --assert -Wno-WIDTH -Irtl -f $(LARGE_F) --top-module msf_top $(CHECKERS_ELAB)
+	@echo "lint: checkers verilator small"
+	$(VERILATOR) --lint-only --assert -Wno-WIDTH -Irtl -f $(SMALL_F) --top-module msf_top $(CHECKERS_ELAB)
+	@echo "lint: checkers slang large"
+	$(SLANG) --quiet -Irtl -f $(LARGE_F) --top msf_top $(CHECKERS_ELAB)
+	@echo "lint: checkers slang small"
+	$(SLANG) --quiet -Irtl -f $(SMALL_F) --top msf_top $(CHECKERS_ELAB)
 
 # Elaborate every build in Yosys
 elab: $(BUILD)/elab_large.ok $(BUILD)/elab_small.ok $(BUILD)/elab_reduced.ok

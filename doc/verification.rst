@@ -702,6 +702,16 @@ banked register write enable targets a bank that a live crossing uses, the
 live bank is bit 0 of the epoch number, and a frame is sent only for a live
 crossing, with the epoch and flag of its start.
 
+Every checker in ``dv/checkers`` binds itself into its RTL module and names
+signals from that module or, upward, from the instances of ``msf_top``, so it
+compiles under any testbench that holds ``msf_top``. ``make lint`` elaborates
+``msf_top`` of both shipped builds as the top level with every checker in
+Verilator and slang, the cover checker with the testbench's ECC package. The
+voting checker is left out, because it needs the upset package of the
+top-level testbench. The same step fails if a checker names ``tb_top``,
+``dut`` or ``$root``. Verilator's width warnings are off in this step,
+because the checkers compare in 32-bit integers.
+
 Gate-level test
 ---------------
 

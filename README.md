@@ -53,7 +53,7 @@ The test command is `.ci/run`. It runs these targets:
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both shipped builds and the reduced build, and a C syntax check of `sw/msf_regs.h` |
+| `make lint` | Verilator `-Wall` and slang on both shipped builds and the reduced build, Verilator and slang elaboration of `msf_top` of both shipped builds with the bound checkers of `dv/checkers`, and a C syntax check of `sw/msf_regs.h` |
 | `make test COVERAGE=1` | model self-test, unit tests, top-level tests of both builds and the `random` and `upsets` runs of the reduced build, each testbench built with line, branch and user coverage |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points over those runs, at least 90% per shipped build and in total, the reduced build reported without a limit |
 | `make elab` | Yosys elaboration of both shipped builds and the reduced build, no latch, loop, undriven or multiply driven net |
@@ -432,3 +432,10 @@ reports them without failing. Nothing here fails CI.
   without a close by forcing the merge's close decision low, and run with
   `+merge_deadline_held=150`, which waives the merge checker's deadline
   assertion only while crossing 150 is the oldest open crossing.
+- The voting checker (`dv/checkers/msf_tmr_checker.sv`) needs
+  `msf_upset_pkg`, which lies in `dv/tb/msf_upset.sv` beside upset hooks
+  that name `tb_top.dut`. It therefore compiles only with the top-level
+  testbench, and `make lint` leaves it out of the checker elaboration.
+- The epoch port checker, bound in `msf_intake_port`, names the merge's head
+  register upward (`u_merge.head_entry_reg`), so it compiles only where the
+  intake port sits in `msf_top`.
