@@ -1672,7 +1672,10 @@ its own copy and a failed check drops the operation in that lane only.
 The worst setup slack is +525 ps over 130,170 endpoints, with none failing.
 The worst paths run from the epoch register to the configuration unit's
 register read (46 logic levels). Every other unit has more than 800 ps of
-slack. Placement, clock tree and routing have not been run on a whole
+slack. The small build, as synthesized by ``make synth-small``, has 444,754
+cells and 55,854 flops. Its worst setup slack is +663 ps over 59,533
+endpoints, and its worst paths also end in the configuration unit's register
+read (43 logic levels). Placement, clock tree and routing have not been run on a whole
 build, so wire delay and the buffering of fan-outs are not in the figures.
 
 Port constraints
