@@ -1784,15 +1784,16 @@ pnr`` (slacks in ps at 360 MHz with the clock uncertainty of Port
 constraints, after routing, with the routed parasitics).
 The cell count excludes tap and filler cells.
 
-==============  ======  ==========  =========  ========  =========  ========  ====  ======
-Unit            Cells   Area (um2)  WC setup   WC hold   BC setup   BC hold   DRC   Result
-==============  ======  ==========  =========  ========  =========  ========  ====  ======
-``timer``       2,461   404.1       910        28        1,288      28        0     pass
-``watchdog``    717     94.8        327        27        422        31        0     pass
-``fcmd``        946     138.5       185        25        358        25        0     pass
-``i2c_target``  1,594   250.7       1,261      29        1,449      19        0     pass
-``merge``       2,208   312.3       124        29        331        27        0     pass
-==============  ======  ==========  =========  ========  =========  ========  ====  ======
+===============  ======  ==========  =========  ========  =========  ========  ====  ======
+Unit             Cells   Area (um2)  WC setup   WC hold   BC setup   BC hold   DRC   Result
+===============  ======  ==========  =========  ========  =========  ========  ====  ======
+``timer``        2,461   404.1       910        28        1,288      28        0     pass
+``watchdog``     717     94.8        327        27        422        31        0     pass
+``fcmd``         946     138.5       185        25        358        25        0     pass
+``i2c_target``   1,594   250.7       1,261      29        1,449      19        0     pass
+``merge``        2,208   312.3       124        29        331        27        0     pass
+``intake_port``  12,538  1,759.3     221        59        374        18        0     pass
+===============  ======  ==========  =========  ========  =========  ========  ====  ======
 
 The worst setup paths of the fast-command decoder (``phase`` to
 ``apply_receive``) and the watchdog (``phase`` to
@@ -1801,6 +1802,11 @@ the 20% of the period that the port budgets leave for such a path. So does the
 merge's, from ``head_valid`` through the grant to ``head_pop`` (9 logic
 levels, +124 ps at WC). Its head registers are its own, so the entry
 parity no longer starts at a port.
+
+The intake port's worst setup path also goes from an input to an output,
+from ``rst`` to ``s_hit_ready`` (9 logic levels, +221 ps at WC). Its worst
+register path runs from the queue's read pointer to ``marker_drained`` (17
+levels, +289 ps).
 
 The configuration unit now elaborates at 64 strips, because the strip-mask
 address has no word field when a layer's mask fits one word. Yosys reads it
@@ -1814,5 +1820,4 @@ routed with no setup or hold violation left by the repair after global
 routing (+960 ps at WC with global-route parasitics). Detailed routing was
 stopped in its second iteration, with 944 violations after the first, so the
 counters have no row. An earlier framer run (6,199 cells after synthesis) was stopped before
-routing. The fitter, hit buffer, collector and intake port
-have not been laid out.
+routing. The fitter, hit buffer and collector have not been laid out.
