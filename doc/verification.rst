@@ -1253,19 +1253,19 @@ first, longest first, so the long register and reset runs no longer start
 last.
 
 A whole ``.ci/run`` of this revision in a fresh clone with an empty home
-folder passed in 1,231 s on the 8-core machine, with nothing else running.
+folder passed in 893 s on the 8-core machine, with nothing else running.
 The proofs run beside the tests at low priority:
 
 =============================================  ==========  ========
 Step                                           Jobs        Time
 =============================================  ==========  ========
-``make lint``                                  8           28 s
-``make elab``                                  8           16 s
-``make test COVERAGE=1``                       8           823 s
-``make formal``, beside the tests              ``JOBS=2``  155 s
-``make mutants-prove``, beside the tests       1           129 s
-``make coverage``                              1           5 s
-``make mutants``                               ``JOBS=8``  359 s
+``make lint``                                  8           24 s
+``make elab``                                  8           11 s
+``make test COVERAGE=1``                       8           595 s
+``make formal``, beside the tests              ``JOBS=2``  109 s
+``make mutants-prove``, beside the tests       1           93 s
+``make coverage``                              1           4 s
+``make mutants``                               ``JOBS=8``  259 s
 =============================================  ==========  ========
 
 ``make mutants`` killed 47 rows and listed 5 as equivalent and 2 as waived.

@@ -161,7 +161,7 @@ Unless a row names an earlier revision, it was measured on this revision.
 | Fit accuracy (before the strip-pair intake) | within 1 LSB of NumPy | worst 0.525 LSB slope, 0.500 LSB intercept over 88,072 segments of both builds | `make efficiency`, `make loss` |
 | Frames against the reference model | bit for bit | every frame of every top-level run in `make test` matches (the runs in `TOP_KNOWN_FAILING` fail) | `make test` |
 | Coverage | 90% of RTL lines and branches per build and in total, every cover point of the test plan | large build 847 of 849 lines (99.76%) and 559 of 568 branches (98.42%), small build 99.76% and 562 of 568 (98.94%), all builds 99.76% and 563 of 568 (99.12%), reduced build 84.69% and 81.16% (no limit); every cover point of the test plan hit in both shipped builds, over the 115 runs of `make test COVERAGE=1` | `make test COVERAGE=1`, `make coverage` |
-| Formal proofs | the four invariants at 4 slopes by 8 intercepts | voted register corrects one upset copy in a cycle, unbounded (widths 1, 8, 13); one whole frame per crossing slot with its crossing's segment count and the alignment slots after reset and resync, unbounded by 4-induction (small build); no bank that a live crossing uses is written or copied into, and every crossing and frame header keeps the bank and epoch of its start, with applies, refused applies, resyncs and resets arriving freely, unbounded by 4-induction (4 layers, 4 slopes); every Hough cell read and written equals the accepted votes of its crossing, from reset with resyncs arriving freely and closes paced by the crossing schedule, unbounded by 5-induction for each of 4 lanes (8 bins), including saturation, forwarding at distances one and two and the sweep before a tag returns, every cover reached within 75 cycles; 154 s with `JOBS=2` beside the tests in `.ci/run` | `make formal` |
+| Formal proofs | the four invariants at 4 slopes by 8 intercepts | voted register corrects one upset copy in a cycle, unbounded (widths 1, 8, 13); one whole frame per crossing slot with its crossing's segment count and the alignment slots after reset and resync, unbounded by 4-induction (small build); no bank that a live crossing uses is written or copied into, and every crossing and frame header keeps the bank and epoch of its start, with applies, refused applies, resyncs and resets arriving freely, unbounded by 4-induction (4 layers, 4 slopes); every Hough cell read and written equals the accepted votes of its crossing, from reset with resyncs arriving freely and closes paced by the crossing schedule, unbounded by 5-induction for each of 4 lanes (8 bins), including saturation, forwarding at distances one and two and the sweep before a tag returns, every cover reached within 75 cycles; 109 s with `JOBS=2` beside the tests in `.ci/run` | `make formal` |
 | Synthesis, large build (RTL before the merge change of this revision, see known issues) | 360 MHz on ASAP7, with 50 ps setup and 20 ps hold clock uncertainty | 1,097,799 cells, 119,920 flops, 136 macros, worst setup slack +525 ps at WC before placement, 0 of 130,170 endpoints failing; the worst endpoints are in the configuration unit's register read (46 logic levels); 1,806 s of Yosys | `make synth` |
 | Synthesis, small build | 360 MHz on ASAP7, with 50 ps setup and 20 ps hold clock uncertainty | 444,754 cells, 55,854 flops, 64 macros, worst setup slack +663 ps at WC before placement, 0 of 59,533 endpoints failing; the worst endpoints are in the configuration unit's register read (43 logic levels); 749 s of Yosys with 4 cores | `make synth-small` |
 | Synthesis, reduced build (RTL before the queue-entry field macros and the merge's four-bit vote count) | flow input for the gate-level test | 221,879 cells, 506,408 gates and 33,013 flops after flattening, 1,829 s with one core; not timed | `make pnr-synth` |
@@ -326,9 +326,9 @@ reports them without failing. Nothing here fails CI.
   module. The timer, intake ports, configuration unit and I2C target read
   the central registers, which are not among the worst paths of `make
   synth`.
-- A fresh-clone `.ci/run` of this revision passed in 1,231 s on the 8-core
+- A fresh-clone `.ci/run` of this revision passed in 893 s on the 8-core
   machine with nothing beside it (step times in `doc/verification.rst`), of
-  which `make test COVERAGE=1` took 823 s. An earlier revision took 3,599 s
+  which `make test COVERAGE=1` took 595 s. An earlier revision took 3,599 s
   with a synthesis, a layout and two simulations beside it, so a loaded
   machine can still approach the 60-minute limit. The testbench writes
   design tables and voted registers from its test tasks, so Verilator
