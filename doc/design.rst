@@ -1793,6 +1793,7 @@ Unit             Cells   Area (um2)  WC setup   WC hold   BC setup   BC hold   D
 ``i2c_target``   1,594   250.7       1,261      29        1,449      19        0     pass
 ``merge``        2,208   312.3       124        29        331        27        0     pass
 ``intake_port``  12,538  1,759.3     221        59        374        18        0     pass
+``framer``       7,250   979.9       835        54        1,217      28        0     pass
 ===============  ======  ==========  =========  ========  =========  ========  ====  ======
 
 The worst setup paths of the fast-command decoder (``phase`` to
@@ -1806,7 +1807,8 @@ parity no longer starts at a port.
 The intake port's worst setup path also goes from an input to an output,
 from ``rst`` to ``s_hit_ready`` (9 logic levels, +221 ps at WC). Its worst
 register path runs from the queue's read pointer to ``marker_drained`` (17
-levels, +289 ps).
+levels, +289 ps). The framer's worst path runs from the ``seq`` input to
+the frame register (11 levels, +835 ps).
 
 The configuration unit now elaborates at 64 strips, because the strip-mask
 address has no word field when a layer's mask fits one word. Yosys reads it
@@ -1819,5 +1821,5 @@ stopped during global routing because the machine was swapping. The counters
 routed with no setup or hold violation left by the repair after global
 routing (+960 ps at WC with global-route parasitics). Detailed routing was
 stopped in its second iteration, with 944 violations after the first, so the
-counters have no row. An earlier framer run (6,199 cells after synthesis) was stopped before
-routing. The fitter, hit buffer and collector have not been laid out.
+counters have no row. The fitter, hit buffer and collector have not been laid
+out.

@@ -165,7 +165,7 @@ Unless a row names an earlier revision, it was measured on this revision.
 | Synthesis, large build (RTL before the merge change of this revision, see known issues) | 360 MHz on ASAP7, with 50 ps setup and 20 ps hold clock uncertainty | 1,097,799 cells, 119,920 flops, 136 macros, worst setup slack +525 ps at WC before placement, 0 of 130,170 endpoints failing; the worst endpoints are in the configuration unit's register read (46 logic levels); 1,806 s of Yosys | `make synth` |
 | Synthesis, small build | 360 MHz on ASAP7, with 50 ps setup and 20 ps hold clock uncertainty | 444,754 cells, 55,854 flops, 64 macros, worst setup slack +663 ps at WC before placement, 0 of 59,533 endpoints failing; the worst endpoints are in the configuration unit's register read (43 logic levels); 749 s of Yosys with 4 cores | `make synth-small` |
 | Synthesis, reduced build (RTL before the queue-entry field macros and the merge's four-bit vote count) | flow input for the gate-level test | 221,879 cells, 506,408 gates and 33,013 flops after flattening, 1,829 s with one core; not timed | `make pnr-synth` |
-| Layout, unit by unit at the reduced sizes | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 360 MHz, with minimum and maximum delays on every port | see the table below: 6 of 13 units pass, 7 units have no finished layout | `make pnr` |
+| Layout, unit by unit at the reduced sizes | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 360 MHz, with minimum and maximum delays on every port | see the table below: 7 of 13 units pass, 6 units have no finished layout | `make pnr` |
 | Gate-level reset, reduced build (netlist of the row above) | synthesized netlist, started from X in Icarus, leaves reset with every control output known | `s_hit_ready`, `m_link_data`, `i2c_sda_oe` and `cal_pulse` known in all 2,000 cycles after 8 cycles of reset, strip-pair inputs tied low | `make gl-reset` |
 | Gate-level top-level test, reduced build (netlist of the row above) | synthesized netlist passes one top-level test against the reference model | seed 1 passes: 39,453 crossings (15,045 with traffic), all 39,375 data frames, 50 register reads and 15 counters equal to the model, run log identical to the RTL run, 168 s of simulation after a 1,241 s testbench build with `JOBS=2`; seed 2 passes too (39,371 frames) and matches the RTL | `make gl-test`, `make gl-test GL_TEST_SEED=2` |
 | Same test on the RTL | as above | the same figures, 4 to 11 s of simulation | `make gl-test-rtl` |
@@ -183,10 +183,10 @@ uncertainty was set.
 | I2C target | 1,594 | 250.7 | 1,261 | 29 | 1,449 | 19 | 0 | pass |
 | merge | 2,208 | 312.3 | 124 | 29 | 331 | 27 | 0 | pass |
 | intake port | 12,538 | 1,759.3 | 221 | 59 | 374 | 18 | 0 | pass |
+| framer | 7,250 | 979.9 | 835 | 54 | 1,217 | 28 | 0 | pass |
 | voter | 46,125 | | +293 after clock tree | | | | | stopped in global routing |
 | configuration unit | 51,691 | | +262 after global routing | | | | 2,705 at half of the first detailed-routing pass | stopped in detailed routing |
 | counters | 7,861 | | +960 after global routing | | | | 944 after the first detailed-routing pass | stopped in detailed routing |
-| framer | | | | | | | | stopped before routing |
 | fitter, hit buffer, collector | | | | | | | | not laid out |
 
 The loss and efficiency measures are defined in `doc/verification.rst`.
@@ -276,9 +276,8 @@ reports them without failing. Nothing here fails CI.
   detailed-routing pass when the work of this revision ended, the voter
   reached clock-tree synthesis (+293 ps at WC) and was stopped in global
   routing on a swapping machine, the counters were stopped in detailed
-  routing (944 violations after its first iteration), the framer was
-  stopped before routing, and the fitter, hit buffer and collector were not
-  started. The unit port
+  routing (944 violations after its first iteration), and the fitter, hit
+  buffer and collector were not started. The unit port
   budgets overlap by 20% of the period, so only whole-top synthesis times
   the paths between units. The glue in `msf_top` is in no unit layout, and
   the intake port is laid out once, as port 0.
