@@ -302,7 +302,7 @@ bind msf_intake_port msf_entry_monitor #(
     .rst(rst),
     .head_valid(head_valid),
     .head_pop(head_pop),
-    .head_entry(tb_top.dut.u_merge.head_entry_reg[PORT_INDEX*ENTRY_W+:ENTRY_W])
+    .head_entry(u_merge.head_entry_reg[PORT_INDEX*ENTRY_W+:ENTRY_W])
 );
 
 // Parity drops reported by the merge
