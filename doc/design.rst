@@ -1248,7 +1248,12 @@ bits), and ``vote_mismatch_count`` (10 bits, registered) gives the number
 corrected in a cycle, to ``VOTES_COUNTERS``. ``msf_counter_events`` sums the
 unit counts of the ``VOTES_`` counters into a register
 (``u_counter_events.vote_total_reg``, not voted) that increments
-``VOTE_MISMATCHES`` one cycle later. The flat output
+``VOTE_MISMATCHES`` one cycle later. The sum of the double errors reported
+by the scrub, the intake ports, the voter and the fitter is registered the
+same way (``u_counter_events.uncorrectable_total_reg``), so
+``ECC_UNCORRECTABLE`` also counts one cycle after the report. Without that
+register the three adds would fill the whole through-path budget of the
+unit's layout. The flat output
 ``counters`` (index i at ``[16*i +: 16]``) also appears as the wire
 ``counters`` in ``msf_top``, which tests read directly until the register bus
 is reachable from the pins.

@@ -68,6 +68,7 @@ module msf_counter_events #(
   reg  [           STEP_W-1:0] intake_votes;
   reg  [           STEP_W-1:0] vote_total;
   reg  [           STEP_W-1:0] vote_total_reg;
+  reg  [           STEP_W-1:0] uncorrectable_total_reg;
   wire [           STEP_W-1:0] late_count;
   wire [           STEP_W-1:0] oow_count;
   wire [           STEP_W-1:0] pair_last_count;
@@ -133,11 +134,7 @@ module msf_counter_events #(
   assign counter_inc[`MSF_CNT_CELL_PARITY*STEP_W+:STEP_W] = cell_parity_count;
   assign counter_inc[`MSF_CNT_VOTE_MISMATCH*STEP_W+:STEP_W] = vote_total_reg;
   assign counter_inc[`MSF_CNT_ECC_CORRECTED*STEP_W+:STEP_W] = widen(ecc_corrected);
-  assign counter_inc[`MSF_CNT_ECC_UNCORRECTABLE*STEP_W+:STEP_W] = widen(
-      ecc_uncorrectable
-  ) + mask_err_count + voter_table_err_count + one_event(
-      fit_table_err_valid
-  );
+  assign counter_inc[`MSF_CNT_ECC_UNCORRECTABLE*STEP_W+:STEP_W] = uncorrectable_total_reg;
   assign counter_inc[`MSF_CNT_APPLIES*STEP_W+:STEP_W] = one_event(apply_accepted_valid);
   assign counter_inc[`MSF_CNT_APPLIES_REFUSED*STEP_W+:STEP_W] = one_event(apply_refused_valid);
   assign counter_inc[`MSF_CNT_RESYNCS*STEP_W+:STEP_W] = one_event(fcmd_resync_load);
@@ -150,6 +147,18 @@ module msf_counter_events #(
   assign counter_inc[`MSF_CNT_ORBIT_ERRORS*STEP_W+:STEP_W] = one_event(orbit_error_valid);
   assign counter_inc[`MSF_CNT_I2C_TIMEOUTS*STEP_W+:STEP_W] = one_event(i2c_timeout_valid);
   assign counter_inc[`MSF_CNT_PAIRS_AT_LAST_STRIP*STEP_W+:STEP_W] = pair_last_count;
+
+  // Total of the uncorrectable errors, registered like the vote total
+  // The three adds would otherwise take the whole through-path budget of
+  // this unit, between the reporting units and the counter adders.
+  always @(posedge clk) begin
+    if (rst) begin
+      uncorrectable_total_reg <= {STEP_W{1'b0}};
+    end else begin
+      uncorrectable_total_reg <= widen(ecc_uncorrectable) + mask_err_count +
+          voter_table_err_count + one_event(fit_table_err_valid);
+    end
+  end
 
   // Add the corrected-register counts of the intake ports
   integer port_scan;
