@@ -6,7 +6,7 @@ PNR_CORES ?= 4
 
 # Units of msf_top, largest first
 PNR_UNITS = config voter fitter hitbuf collector intake_port counters framer merge \
-            i2c_target fcmd timer watchdog
+            i2c_target counter_events fcmd timer watchdog
 PNR_UNIT ?=
 
 # The flow's practical size on this PDK
@@ -30,8 +30,10 @@ PNR_TAG = pnr$(if $(PNR_UNIT), $(PNR_UNIT)):
 
 PNR_SIZE = $(PYTHON) scripts/pnr_check.py size --work $(PNR_WORK)/flow --design $(PNR_DESIGN) \
            --limit $(PNR_CELL_LIMIT) $(if $(filter $(PNR_UNIT),$(PNR_OVERSIZE_UNITS)),--warn)
+PNR_PERIOD := $(shell sed -n 's/^set clk_period \([0-9]*\)$$/\1/p' syn/constraints.sdc)
 PNR_SIGNOFF = $(PYTHON) scripts/pnr_check.py signoff --work $(PNR_WORK)/flow --design $(PNR_DESIGN) \
-              --report $(PNR_WORK)/report.txt --unit $(PNR_UNIT) --summary $(PNR_DIR)/summary.txt
+              --report $(PNR_WORK)/report.txt --unit $(PNR_UNIT) --summary $(PNR_DIR)/summary.txt \
+              --period $(PNR_PERIOD)
 
 ifneq ($(PNR_UNIT),)
 ifeq ($(filter $(PNR_UNIT),$(PNR_UNITS)),)
