@@ -90,7 +90,7 @@ def check_signoff(args):
                 sections.setdefault(current, [])
             else:
                 sections[current].append(line)
-        required = ["Cells", "Routing", "Timing", "Path details"]
+        required = ["Cells", "Routing", "Port delays", "Timing", "Path details"]
         required += [f"Worst {check} endpoints at {corner}" for corner in CORNERS for check in CHECKS]
         for name in required:
             if name not in sections:
@@ -117,6 +117,27 @@ def check_signoff(args):
         print(f"pnr-check: {match.group(1)} unrouted nets")
         if int(match.group(1)) != 0:
             fail(f"{match.group(1)} nets unrouted")
+
+    # Require the clock period of the constraints and a minimum and a
+    # maximum delay on every port but the clock
+    delays = "\n".join(sections.get("Port delays", []))
+    match = re.search(r"^clock period (\d+) ps$", delays, re.M)
+    if match is None:
+        fail("no clock period in the report")
+    else:
+        print(f"pnr-check: clock period {match.group(1)} ps")
+        if args.period is not None and int(match.group(1)) != args.period:
+            fail(f"clock period {match.group(1)} ps, the constraints give {args.period} ps")
+    ports = re.search(r"^checked ports (\d+)$", delays, re.M)
+    missing = re.search(r"^missing port delays (\d+)$", delays, re.M)
+    if ports is None or missing is None:
+        fail("no port delay count in the report")
+    else:
+        print(f"pnr-check: {ports.group(1)} ports, {missing.group(1)} port delays missing")
+        if int(ports.group(1)) == 0:
+            fail("no port with delays")
+        if int(missing.group(1)) != 0:
+            fail(f"{missing.group(1)} port delays missing")
 
     # Read the slack of each corner and check
     timing = {}
@@ -215,6 +236,7 @@ def main():
     parser.add_argument("--report", help="layout report of syn/pnr_report.tcl")
     parser.add_argument("--limit", type=int, default=40000, help="most cells after synthesis")
     parser.add_argument("--warn", action="store_true", help="warn instead of failing above the limit")
+    parser.add_argument("--period", type=int, help="clock period of the constraints in ps")
     parser.add_argument("--unit", help="unit name of the summary row")
     parser.add_argument("--summary", help="summary table with one row per unit")
     args = parser.parse_args()

@@ -74,6 +74,35 @@ foreach net [$block getNets] {
   }
 }
 
+puts "report: checking port delays"
+
+# Every port but the clock needs a minimum and a maximum delay in the final SDC
+set sdc_channel [open $::env(RESULTS_DIR)/6_final.sdc]
+set sdc_text [read $sdc_channel]
+close $sdc_channel
+set port_delays [dict create]
+foreach line [split $sdc_text "\n"] {
+  if { [regexp {^set_(input|output)_delay \S+ .*-(min|max)\M.*\[get_ports \{(.+)\}\]$} $line \
+         match kind min_max names] } {
+    foreach name $names {
+      dict set port_delays "$kind $min_max $name" 1
+    }
+  }
+}
+set delay_missing {}
+set delay_ports 0
+foreach {kind ports} [list input [all_inputs -no_clocks] output [all_outputs]] {
+  foreach port $ports {
+    incr delay_ports
+    set name [get_full_name $port]
+    foreach min_max {min max} {
+      if { ![dict exists $port_delays "$kind $min_max $name"] } {
+        lappend delay_missing "$kind $min_max $name"
+      }
+    }
+  }
+}
+
 puts "report: timing at every corner"
 set corners $::env(CORNERS)
 set timing [dict create]
@@ -127,6 +156,15 @@ puts $report "routed nets $routed"
 puts $report "unrouted nets [llength $unrouted]"
 foreach name [lrange $unrouted 0 19] {
   puts $report "unrouted $name"
+}
+puts $report ""
+
+puts $report "Port delays"
+puts $report "clock period [ps [get_property $clock period]] ps"
+puts $report "checked ports $delay_ports"
+puts $report "missing port delays [llength $delay_missing]"
+foreach item [lrange $delay_missing 0 19] {
+  puts $report "missing $item"
 }
 puts $report ""
 
