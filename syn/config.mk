@@ -30,7 +30,11 @@ endif
 export VERILOG_FILES := $(patsubst rtl/%,$(MSF_RTL_DIR)/%,$(shell grep -h '\.v$$' $(MSF_RTL_DIR)/msf_large.f))
 export VERILOG_INCLUDE_DIRS = $(MSF_RTL_DIR)
 export VERILOG_DEFINES = -DMSF_ASAP7_MACROS
-export VERILOG_TOP_PARAMS := $(subst =, ,$(filter $(addsuffix =%,$(MSF_PARAMS_$(MSF_UNIT))),$(MSF_BUILD_PARAMS)))
+# Lay out the last intake port, whose mask reads add the port's layer base
+MSF_NUM_PORTS := $(patsubst NUM_PORTS=%,%,$(filter NUM_PORTS=%,$(MSF_BUILD_PARAMS)))
+MSF_EXTRA_PARAMS_intake_port = PORT_INDEX $(shell expr $(MSF_NUM_PORTS) - 1)
+export VERILOG_TOP_PARAMS := $(subst =, ,$(filter $(addsuffix =%,$(MSF_PARAMS_$(MSF_UNIT))),$(MSF_BUILD_PARAMS))) \
+                             $(MSF_EXTRA_PARAMS_$(MSF_UNIT))
 export SDC_FILE = syn/constraints.sdc
 
 # Register file macros behind msf_ram_1r1w
@@ -69,5 +73,13 @@ export MACRO_PLACE_HALO = 2 2
 # parasitics, so a 20 ps margin keeps it positive after extraction.
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = 20
+
+# Keep 100 ps of setup slack through the repairs after the clock tree and
+# after global routing. The port delays are set against the ideal clock
+# while the flops see the clock tree's insertion delay, so every input path
+# needs a few hundred ps of hold buffers. Without the margin the hold repair
+# spends the setup slack of the input paths down to a few ps, which the
+# routed parasitics then turn negative.
+export SETUP_SLACK_MARGIN = 100
 
 export NUM_CORES ?= $(shell nproc)
