@@ -10,6 +10,16 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 
+# Figures of the requirements and of the port budgets in syn/constraints.sdc
+PERIOD_MAX = 2778
+UNCERTAINTY_MIN = {"setup": 50, "hold": 20}
+DELAY_SHARE = {("input", "max"): 0.40, ("input", "min"): 0.02,
+               ("output", "max"): 0.40, ("output", "min"): -0.02}
+CLOCK_NAME = "clk"
+
+# A slack this large means that no path was timed
+SLACK_UNTIMED = 1000000
+
 
 def check_size(args):
     """Fail when the synthesized design is above the cell limit."""
@@ -90,7 +100,7 @@ def check_signoff(args):
                 sections.setdefault(current, [])
             else:
                 sections[current].append(line)
-        required = ["Cells", "Routing", "Port delays", "Timing", "Path details"]
+        required = ["Cells", "Routing", "Port delays", "Constraint checks", "Timing", "Path details"]
         required += [f"Worst {check} endpoints at {corner}" for corner in CORNERS for check in CHECKS]
         for name in required:
             if name not in sections:
@@ -118,18 +128,23 @@ def check_signoff(args):
         if int(match.group(1)) != 0:
             fail(f"{match.group(1)} nets unrouted")
 
-    # Require the clock period of the constraints and a minimum and a
-    # maximum delay on every port but the clock
-    delays = "\n".join(sections.get("Port delays", []))
-    match = re.search(r"^clock period (\d+) ps$", delays, re.M)
+    # Require the clock period and a minimum and a maximum delay of the
+    # port budget on every port but the clock
+    delays = sections.get("Port delays", [])
+    delay_text = "\n".join(delays)
+    period = None
+    match = re.search(r"^clock period (\d+) ps$", delay_text, re.M)
     if match is None:
         fail("no clock period in the report")
     else:
-        print(f"pnr-check: clock period {match.group(1)} ps")
-        if args.period is not None and int(match.group(1)) != args.period:
-            fail(f"clock period {match.group(1)} ps, the constraints give {args.period} ps")
-    ports = re.search(r"^checked ports (\d+)$", delays, re.M)
-    missing = re.search(r"^missing port delays (\d+)$", delays, re.M)
+        period = int(match.group(1))
+        print(f"pnr-check: clock period {period} ps")
+        if period > PERIOD_MAX:
+            fail(f"clock period {period} ps, longer than {PERIOD_MAX} ps")
+        if args.period is not None and period != args.period:
+            fail(f"clock period {period} ps, the constraints give {args.period} ps")
+    ports = re.search(r"^checked ports (\d+)$", delay_text, re.M)
+    missing = re.search(r"^missing port delays (\d+)$", delay_text, re.M)
     if ports is None or missing is None:
         fail("no port delay count in the report")
     else:
@@ -138,6 +153,27 @@ def check_signoff(args):
             fail("no port with delays")
         if int(missing.group(1)) != 0:
             fail(f"{missing.group(1)} port delays missing")
+    for line in delays:
+        if re.match(r"^(clock period|checked ports|missing) ", line):
+            continue
+        match = re.match(r"^(input|output) (min|max) delay (-?\d+) ps against (\S+) on (\d+) ports$", line)
+        if match is None:
+            fail(f"port delay line not understood: {line}")
+            continue
+        kind, min_max, value, clock, count = match.groups()
+        print(f"pnr-check: {kind} {min_max} delay {value} ps on {count} ports")
+        if clock != CLOCK_NAME:
+            fail(f"{kind} {min_max} delay against {clock}, not {CLOCK_NAME}")
+        if period is not None and int(value) != round(DELAY_SHARE[(kind, min_max)] * period):
+            fail(f"{kind} {min_max} delay {value} ps is not "
+                 f"{DELAY_SHARE[(kind, min_max)]:.0%} of the period")
+
+    # Require clean constraint checks
+    constraint_lines = sections.get("Constraint checks", [])
+    if constraint_lines != ["constraint checks clean"]:
+        fail("constraint checks not clean: " + " / ".join(constraint_lines[:5]))
+    else:
+        print("pnr-check: constraint checks clean")
 
     # Read the slack of each corner and check
     timing = {}
@@ -158,6 +194,8 @@ def check_signoff(args):
                   f"{failing} endpoints failing")
             if worst < 0 or total < 0 or failing:
                 fail(f"negative {check} slack at {corner}")
+            if worst >= SLACK_UNTIMED:
+                fail(f"no {check} path timed at {corner}")
 
     # Count the router's violations
     drc_count = None
@@ -188,6 +226,8 @@ def check_signoff(args):
                 fail(f"no {check} clock uncertainty in the final SDC")
             else:
                 print(f"pnr-check: {check} clock uncertainty {float(match.group(1)):.0f} ps")
+                if float(match.group(1)) < UNCERTAINTY_MIN[check]:
+                    fail(f"{check} clock uncertainty below {UNCERTAINTY_MIN[check]} ps")
 
     # The final report step must have finished
     read(logs / "6_report.log")

@@ -74,6 +74,13 @@ foreach net [$block getNets] {
   }
 }
 
+puts "report: checking constraints"
+
+# Look for unclocked flops, unconstrained endpoints and loops
+sta::redirect_string_begin
+check_setup -verbose -unconstrained_endpoints -no_clock -multiple_clock -loops -generated_clocks
+set setup_problems [string trim [sta::redirect_string_end]]
+
 puts "report: checking port delays"
 
 # Every port but the clock needs a minimum and a maximum delay in the final SDC
@@ -82,22 +89,26 @@ set sdc_text [read $sdc_channel]
 close $sdc_channel
 set port_delays [dict create]
 foreach line [split $sdc_text "\n"] {
-  if { [regexp {^set_(input|output)_delay \S+ .*-(min|max)\M.*\[get_ports \{(.+)\}\]$} $line \
-         match kind min_max names] } {
+  if { [regexp {^set_(input|output)_delay (\S+) -clock \[get_clocks \{(\S+)\}\] .*-(min|max)\M.*\[get_ports \{(.+)\}\]$} \
+         $line match kind value clock_name min_max names] } {
     foreach name $names {
-      dict set port_delays "$kind $min_max $name" 1
+      dict set port_delays "$kind $min_max $name" "$clock_name [ps $value]"
     }
   }
 }
 set delay_missing {}
+set delay_values [dict create]
 set delay_ports 0
 foreach {kind ports} [list input [all_inputs -no_clocks] output [all_outputs]] {
   foreach port $ports {
     incr delay_ports
     set name [get_full_name $port]
     foreach min_max {min max} {
-      if { ![dict exists $port_delays "$kind $min_max $name"] } {
-        lappend delay_missing "$kind $min_max $name"
+      set key "$kind $min_max $name"
+      if { [dict exists $port_delays $key] } {
+        dict incr delay_values "$kind $min_max [dict get $port_delays $key]"
+      } else {
+        lappend delay_missing $key
       }
     }
   }
@@ -162,9 +173,22 @@ puts $report ""
 puts $report "Port delays"
 puts $report "clock period [ps [get_property $clock period]] ps"
 puts $report "checked ports $delay_ports"
+foreach key [lsort [dict keys $delay_values]] {
+  lassign $key kind min_max clock_name value
+  puts $report "$kind $min_max delay $value ps against $clock_name on [dict get $delay_values $key] ports"
+}
 puts $report "missing port delays [llength $delay_missing]"
 foreach item [lrange $delay_missing 0 19] {
   puts $report "missing $item"
+}
+puts $report ""
+
+puts $report "Constraint checks"
+if { $setup_problems == "" } {
+  puts $report "constraint checks clean"
+} else {
+  puts $report "constraint checks failed"
+  puts $report $setup_problems
 }
 puts $report ""
 
