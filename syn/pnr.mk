@@ -5,8 +5,8 @@ PNR_BUILD = reduced
 PNR_CORES ?= 4
 
 # Units of msf_top, largest first
-PNR_UNITS = config voter fitter hitbuf collector intake_port counters framer merge \
-            i2c_target counter_events fcmd timer watchdog
+PNR_UNITS = config voter fitter hitbuf intake_port collector counters framer timer merge \
+            i2c_target counter_events fcmd watchdog
 PNR_UNIT ?=
 
 # The flow's practical size on this PDK
@@ -45,14 +45,15 @@ endif
 
 # Synthesize one unit, or the whole reduced build, through the flow
 pnr-synth:
+	@echo "$(PNR_TAG) removing the last layout"
+	rm -rf $(PNR_WORK)/flow $(PNR_WORK)/rtl
+	rm -f $(addprefix $(PNR_WORK)/,flow.log start_time.txt synth_report.txt synth_timing.log report.txt report.log)
 	@echo "$(PNR_TAG) checking tools"
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || { echo "$(PNR_TAG) FAIL FLOW_HOME is not the OpenROAD flow"; exit 1; }
 	@for tool in yosys openroad klayout; do \
 	  command -v $$tool >/dev/null || { echo "$(PNR_TAG) FAIL $$tool not found"; exit 1; }; \
 	done
 	@echo "$(PNR_TAG) taking a snapshot of rtl"
-	rm -rf $(PNR_WORK)/flow $(PNR_WORK)/rtl
-	rm -f $(addprefix $(PNR_WORK)/,flow.log start_time.txt synth_report.txt synth_timing.log report.txt report.log)
 	mkdir -p $(PNR_WORK)
 	cp -r rtl $(PNR_WORK)/rtl
 	cp syn/msf_$(PNR_BUILD).f $(PNR_WORK)/rtl/
@@ -75,7 +76,8 @@ ifeq ($(PNR_UNIT),)
 # Lay out every unit in turn and fail at the end if any failed. A unit that
 # stops before its reports still gets a failing row in the summary.
 pnr:
-	@failed=""; \
+	@rm -f $(PNR_DIR)/summary.txt; \
+	failed=""; \
 	for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr PNR_UNIT=$$unit || { \
 	    failed="$$failed $$unit"; \
