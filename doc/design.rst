@@ -1714,20 +1714,23 @@ an input through a unit to an output gets the remaining 20%. Two units that
 meet at a port overlap by 20% of the period, which is why the whole top is
 still timed at synthesis (``make synth``). The minimum delays split hold
 the same way, so a unit never relies on its neighbor for more than 56 ps.
-Inputs are driven by a ``BUFx2`` and outputs load four buffer inputs.
+Inputs are driven by a ``BUFx2`` and outputs carry 3.898 fF, the
+platform's default output load.
 
 The false path from ``i2c_scl`` and ``i2c_sda`` is the only timing
-exception, because those pins are asynchronous to ``clk`` and enter only
-through ``msf_sync``. It applies only where the pins exist, in ``msf_top``
-and ``msf_i2c_target``.
+exception of the layouts, because those pins are asynchronous to ``clk`` and
+enter only through ``msf_sync``. It applies only where the pins exist, in
+``msf_top`` and ``msf_i2c_target``. The synthesis timing report
+(``syn/report.tcl``) also leaves out the paths from ``rst``, because before
+placement its net has one unbuffered driver for every flop. The layouts
+time them.
 
 Layout
 ~~~~~~
 
 The whole ``msf_top`` is far above the 40,000 cells that the OpenROAD flow
 handles on this PDK, even at the smallest sizes that the RTL elaborates, so
-it is synthesized and timed (``make synth``, ``make pnr-synth``) but not
-laid out. ``make pnr`` lays out each unit as its own top instead, at the
+it is synthesized and timed (``make synth``) but not laid out. ``make pnr`` lays out each unit as its own top instead, at the
 reduced sizes of ``syn/msf_reduced.f`` (4 layers of 64 strips, 2 ports, 4
 slopes by 16 intercept bins, 2 segments, a 16-bit link word and 8 hit-buffer
 slots per layer). Fewer strips do not elaborate, because the strip-mask word
@@ -1737,9 +1740,10 @@ placed.
 
 Each unit gets the parameters that ``msf_top`` passes it, taken from the
 reduced file list, and the sources of ``rtl/msf_large.f``. The intake port
-is laid out once, as port 0. The glue logic of ``msf_top`` (the event
-counts and the sum of the corrected-register counts) belongs to no unit and
-is not laid out.
+is laid out once, as the last port (``PORT_INDEX`` 1), whose mask reads add
+the port's layer base. The two OR gates in ``msf_top`` that combine the
+command and watchdog resyncs belong to no unit and are not laid out. ``make
+synth`` times them with the whole top.
 
 ==================  ====================================================
 ``PNR_UNIT``        Module
@@ -1748,83 +1752,105 @@ is not laid out.
 ``voter``           ``msf_voter``
 ``fitter``          ``msf_fitter``
 ``hitbuf``          ``msf_hitbuf``
-``collector``       ``msf_collector``
 ``intake_port``     ``msf_intake_port``
+``collector``       ``msf_collector``
 ``counters``        ``msf_counters``
 ``framer``          ``msf_framer``
+``timer``           ``msf_timer``
 ``merge``           ``msf_merge``
 ``i2c_target``      ``msf_i2c_target``
+``counter_events``  ``msf_counter_events``
 ``fcmd``            ``msf_fcmd``
-``timer``           ``msf_timer``
 ``watchdog``        ``msf_watchdog``
 ==================  ====================================================
 
 You can lay out one unit with ``make pnr PNR_UNIT=voter``. Without
 ``PNR_UNIT``, ``make pnr`` lays out every unit in the order above, largest
 first, and fails at the end if any unit failed. Each unit runs in its own
-folder (``build/pnr/voter``) with 4 cores (``PNR_CORES``). Run one layout
-at a time, because the larger units swap on a machine shared with other
-builds.
+folder (``build/pnr/voter``) with 4 cores (``PNR_CORES``). Detailed
+routing of the voter, the fitter or the configuration unit takes 12 to
+15 GB of memory, so on a 24 GB machine run one of them at a time and little
+beside it.
 
 Each unit is synthesized first and stops when its netlist has more than
 40,000 cells. The configuration unit and the voter stay above that size at
 the reduced parameters, because the coefficient table and the accumulator
 words are held in flops, so their size check warns and they are laid out
 at that size. After routing, ``syn/pnr_report.tcl`` times the routed
-parasitics at WC and BC, and ``scripts/pnr_check.py`` fails on a missing
-report or section, an unrouted net, a router DRC violation or negative
-setup or hold slack at either corner. It writes one row per unit to
-``build/pnr/summary.txt``. ``make pnr-check`` runs the check again on the
-last layouts.
+parasitics at WC and BC and reads the port delays of the final SDC, and
+``scripts/pnr_check.py`` fails on any of these:
+
+* a missing report or report section
+* an unrouted net or a router DRC violation
+* a clock period other than 2,778 ps, or less than 50 ps of setup or 20 ps
+  of hold uncertainty
+* a port other than the clock without both its minimum and its maximum
+  delay against ``clk``, or with a delay other than the budget above
+* an unclocked flop, an unconstrained endpoint or a loop
+* negative setup or hold slack at either corner, or a check that timed no
+  path
+
+It writes one row per unit to ``build/pnr/summary.txt``, which ``make pnr``
+starts empty. ``make pnr-check`` runs the check again on the last layouts.
 
 The flow settings are shared by every unit (``syn/config.mk``): 40% core
-utilization, the platform's placement density of 0.60, a 20 ps hold margin
-and timing repair of every failing endpoint.
+utilization, the platform's placement density of 0.60, a 20 ps hold margin,
+a 100 ps setup margin and timing repair of every failing endpoint.
+
+The setup margin is there because of how the port delays meet the clock
+tree. The delays are set against the ideal clock, while the flops of a
+unit see the tree's insertion delay of about 300 ps. Every path from an
+input to a flop therefore needs a few hundred ps of hold buffers, and the
+hold repair places them on shared segments of the long input paths too.
+Without the margin it spends the setup slack of those paths down to a few
+ps after the clock tree, which the routed parasitics can turn negative.
+With the margin, the repairs after the clock tree and after global routing
+stop 100 ps short of that. In the whole design the neighboring units see
+the same tree, so these buffers are an artifact of laying out one unit at a
+time.
 
 Layout results
 ~~~~~~~~~~~~~~
 
 The table gives each unit's row of ``build/pnr/summary.txt`` after ``make
-pnr`` (slacks in ps at 360 MHz with the clock uncertainty of Port
-constraints, after routing, with the routed parasitics).
-The cell count excludes tap and filler cells.
+pnr PNR_UNIT=<unit>`` with the settings of this revision (slacks in ps at
+360 MHz with the clock uncertainty of Port constraints, after routing, with
+the routed parasitics). The cell count excludes tap and filler cells. The
+framer's row comes from an earlier revision with the same RTL, before the
+setup margin. The voter reached +98 ps of WC setup slack after global
+routing with the setup margin, and its detailed routing, which needs about
+15 GB, was ended twice by the machine running out of memory with other
+jobs beside it. The hit buffer, the intake port, the collector and the
+counters have not been laid out to the end with the settings of this
+revision.
 
-===============  ======  ==========  =========  ========  =========  ========  ====  ======
-Unit             Cells   Area (um2)  WC setup   WC hold   BC setup   BC hold   DRC   Result
-===============  ======  ==========  =========  ========  =========  ========  ====  ======
-``timer``        2,461   404.1       910        28        1,288      28        0     pass
-``watchdog``     717     94.8        327        27        422        31        0     pass
-``fcmd``         946     138.5       185        25        358        25        0     pass
-``i2c_target``   1,594   250.7       1,261      29        1,449      19        0     pass
-``merge``        2,208   312.3       124        29        331        27        0     pass
-``intake_port``  12,538  1,759.3     221        59        374        18        0     pass
-``framer``       7,250   979.9       835        54        1,217      28        0     pass
-===============  ======  ==========  =========  ========  =========  ========  ====  ======
+==================  ======  ==========  =========  ========  =========  ========  ====  ======
+Unit                Cells   Area (um2)  WC setup   WC hold   BC setup   BC hold   DRC   Result
+==================  ======  ==========  =========  ========  =========  ========  ====  ======
+``config``          51,524  7,345.8     88         83        891        28        0     pass
+``fitter``          45,653  5,589.6     39         53        900        17        0     pass
+``framer``          7,250   979.9       835        54        1,217      28        0     pass
+``timer``           2,461   404.1       910        28        1,288      28        0     pass
+``merge``           2,213   313.4       126        24        332        25        0     pass
+``i2c_target``      1,594   250.7       1,261      29        1,449      19        0     pass
+``counter_events``  994     94.0        142        25        338        17        0     pass
+``fcmd``            946     138.5       185        25        358        25        0     pass
+``watchdog``        717     94.8        327        27        422        31        0     pass
+==================  ======  ==========  =========  ========  =========  ========  ====  ======
+
+The worst setup paths of the large units start at an input. The
+configuration unit's runs from ``mask_rd_layer`` to the strip-mask read
+register (38 cells deep, +88 ps at WC). The fitter's runs from ``phase``
+through the candidate issue and the offset correction to the road centre
+(49 cells deep, +39 ps). On both paths a large share of the cells are
+hold buffers of the input paths (see the setup margin
+above).
 
 The worst setup paths of the fast-command decoder (``phase`` to
 ``apply_receive``) and the watchdog (``phase`` to
 ``watchdog_resync_early``) go from an input straight to an output, inside
-the 20% of the period that the port budgets leave for such a path. So does the
-merge's, from ``head_valid`` through the grant to ``head_pop`` (9 logic
-levels, +124 ps at WC). Its head registers are its own, so the entry
-parity no longer starts at a port.
-
-The intake port's worst setup path also goes from an input to an output,
-from ``rst`` to ``s_hit_ready`` (9 logic levels, +221 ps at WC). Its worst
-register path runs from the queue's read pointer to ``marker_drained`` (17
-levels, +289 ps). The framer's worst path runs from the ``seq`` input to
-the frame register (11 levels, +835 ps).
-
-The configuration unit now elaborates at 64 strips, because the strip-mask
-address has no word field when a layer's mask fits one word. Yosys reads it
-with ``read_slang`` at the reduced sizes and ``hierarchy -check`` passes, but
-it has not been laid out. The voter (46,125 cells after synthesis) was placed
-and its clock tree built, with a worst setup slack of +293 ps at WC from
-``s_clu_layer`` to a lane's offset register and 2,038 hold buffers, but it was
-stopped during global routing because the machine was swapping. The counters
-(7,861 cells after synthesis) were placed, clock-tree synthesized and globally
-routed with no setup or hold violation left by the repair after global
-routing (+960 ps at WC with global-route parasitics). Detailed routing was
-stopped in its second iteration, with 944 violations after the first, so the
-counters have no row. The fitter, hit buffer and collector have not been laid
-out.
+the 20% of the period that the port budgets leave for such a path. So does
+the merge's, from ``head_valid`` through the grant to ``head_pop`` (+126 ps
+at WC), and the counter events', from ``voter_mismatch`` to ``counter_inc``
+(+142 ps). The framer's worst path runs from the ``seq`` input to the frame
+register (11 levels, +835 ps).

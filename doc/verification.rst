@@ -1167,10 +1167,10 @@ Results
 ==========  ====================  ====================
 Build       Lines                 Branches
 ==========  ====================  ====================
-Large       847 of 849 (99.76%)   559 of 568 (98.42%)
-Small       847 of 849 (99.76%)   562 of 568 (98.94%)
-Reduced     719 of 849 (84.69%)   461 of 568 (81.16%)
-All         847 of 849 (99.76%)   563 of 568 (99.12%)
+Large       848 of 850 (99.76%)   561 of 570 (98.42%)
+Small       848 of 850 (99.76%)   564 of 570 (98.95%)
+Reduced     720 of 850 (84.71%)   463 of 570 (81.23%)
+All         848 of 850 (99.76%)   565 of 570 (99.12%)
 ==========  ====================  ====================
 
 The reduced build runs only ``random`` and ``upsets`` and has no limit.
@@ -1252,20 +1252,22 @@ the machine rose between the two runs.
 first, longest first, so the long register and reset runs no longer start
 last.
 
-A whole ``.ci/run`` of this revision in a fresh clone with an empty home
-folder passed in 893 s on the 8-core machine, with nothing else running.
-The proofs run beside the tests at low priority:
+A whole ``.ci/run`` of this revision's RTL in a fresh clone with an empty
+home folder passed in 3,117 s on the 8-core machine, with two unit layouts
+of ``make pnr`` (7 cores) running beside it. The previous revision passed
+in 893 s with nothing else running. The proofs run beside the tests at low
+priority:
 
 =============================================  ==========  ========
 Step                                           Jobs        Time
 =============================================  ==========  ========
-``make lint``                                  8           24 s
-``make elab``                                  8           11 s
-``make test COVERAGE=1``                       8           595 s
-``make formal``, beside the tests              ``JOBS=2``  109 s
-``make mutants-prove``, beside the tests       1           93 s
-``make coverage``                              1           4 s
-``make mutants``                               ``JOBS=8``  259 s
+``make lint``                                  8           37 s
+``make elab``                                  8           19 s
+``make test COVERAGE=1``                       8           2,367 s
+``make formal``, beside the tests              ``JOBS=2``  192 s
+``make mutants-prove``, beside the tests       1           167 s
+``make coverage``                              1           7 s
+``make mutants``                               ``JOBS=8``  687 s
 =============================================  ==========  ========
 
 ``make mutants`` killed 47 rows and listed 5 as equivalent and 2 as waived.

@@ -39,10 +39,14 @@ design review findings in `doc/design_review.rst`.
 The whole `msf_top` of both shipped builds is synthesized and timed (`make
 synth`, `make synth-small`) but not laid out, because the large build is
 about a million cells and the OpenROAD flow is practical only below about
-40,000. `make pnr` lays out each unit of `msf_top` as its own top at the
-reduced sizes, from one `syn/config.mk` and one `syn/constraints.sdc`. The
-configuration unit and the voter stay above 40,000 cells at those sizes and
-are laid out at that size. The reduced build needs at least 64 strips, and
+40,000. `make pnr` lays out each of the 14 units of `msf_top` as its own
+top at the reduced sizes, from one `syn/config.mk` and one
+`syn/constraints.sdc`. The configuration unit and the voter stay above
+40,000 cells after synthesis at those sizes and are laid out at that size.
+The fitter passes the size check with 37,903 cells and ends above 40,000
+with the buffers of its layout. The intake port is laid out once, as the last port. The two
+OR gates that combine the resync sources in `msf_top` belong to no unit and
+are timed only by `make synth`. The reduced build needs at least 64 strips, and
 an intercept bin is four strips wide, so 64 strips give 16 bins. At these
 sizes no array passes the 4,096 bits at which the RAM wrapper maps to the
 register-file macros, so every array stays in flops.
@@ -81,8 +85,8 @@ Layout and gate-level runs are outside `.ci/run` too.
 | `make pnr-synth` | synthesizes the whole reduced `msf_top` through the flow (`build/pnr/flow`), or one unit with `PNR_UNIT` |
 | `make pnr-synth-report` | per-unit cells, flops and macros and the worst setup paths of the last `make pnr-synth` at WC before placement, in `build/pnr/synth_report.txt` |
 | `make pnr PNR_UNIT=merge` | synthesizes one unit at the reduced sizes, checks its size, places, routes and times it at the WC and BC corners and runs the sign-off check, in `build/pnr/merge` |
-| `make pnr` | the same for all 13 units in turn, largest first, failing at the end if any unit failed, with one row per unit in `build/pnr/summary.txt` |
-| `make pnr-check` | the sign-off check alone on the last layout of one unit or of all: every report and section present, no unrouted net, no router DRC violation, no negative setup or hold slack at either corner |
+| `make pnr` | the same for all 14 units in turn, largest first, failing at the end if any unit failed, with one row per unit in `build/pnr/summary.txt` |
+| `make pnr-check` | the sign-off check alone on the last layout of one unit or of all: every report and section present, no unrouted net, no router DRC violation, a 2,778 ps clock with at least 50 ps setup and 20 ps hold uncertainty, the budget's minimum and maximum delay against `clk` on every port but the clock, clean constraint checks (no unclocked flop, unconstrained endpoint or loop), and a timed path with no negative slack for setup and hold at both corners |
 | `make gl-reset` | Icarus simulation of the synthesized netlist of the reduced build with the ASAP7 cell models, from unknown state through reset, checking that `s_hit_ready`, `m_link_data`, `i2c_sda_oe` and `cal_pulse` are known in each of the 2,000 cycles after reset |
 | `make gl-test` | port-only top-level test (`dv/tb/tb_gl.sv`) of the reduced build's synthesized netlist, flattened by Yosys from the ASAP7 Liberty functions and run in Verilator, checked by the reference model |
 | `make gl-test-rtl` | the same test on the reduced build's RTL |
@@ -93,10 +97,11 @@ minimum of 2% of the period and states its reasons. It sets a setup clock
 uncertainty of 50 ps (30 ps of period jitter of the PLL that makes the core
 clock from the bunch clock, and a 20 ps sign-off margin), a hold uncertainty
 of 20 ps (the margin alone, because jitter cancels on one edge) and a 20 ps
-transition on the ideal clock. `make pnr-check` fails a layout whose final
-SDC lacks either uncertainty. The one exception is
+transition on the ideal clock. The one timing exception of the layouts is
 the false path from the asynchronous I2C pins, which enter through the
-synchronizer wrapper.
+synchronizer wrapper. The synthesis timing report of `make synth` also
+leaves out the paths from `rst`, whose net has no buffers before
+placement.
 
 ## Features
 
@@ -160,34 +165,43 @@ Unless a row names an earlier revision, it was measured on this revision.
 | Efficiency, small build (before the strip-pair intake) | at least 98% | 99.36% (9,936 of 10,000 tracks) | `make efficiency` |
 | Fit accuracy (before the strip-pair intake) | within 1 LSB of NumPy | worst 0.525 LSB slope, 0.500 LSB intercept over 88,072 segments of both builds | `make efficiency`, `make loss` |
 | Frames against the reference model | bit for bit | every frame of every top-level run in `make test` matches (the runs in `TOP_KNOWN_FAILING` fail) | `make test` |
-| Coverage | 90% of RTL lines and branches per build and in total, every cover point of the test plan | large build 847 of 849 lines (99.76%) and 559 of 568 branches (98.42%), small build 99.76% and 562 of 568 (98.94%), all builds 99.76% and 563 of 568 (99.12%), reduced build 84.69% and 81.16% (no limit); every cover point of the test plan hit in both shipped builds, over the 115 runs of `make test COVERAGE=1` | `make test COVERAGE=1`, `make coverage` |
+| Coverage | 90% of RTL lines and branches per build and in total, every cover point of the test plan | large build 848 of 850 lines (99.76%) and 561 of 570 branches (98.42%), small build 99.76% and 564 of 570 (98.95%), all builds 99.76% and 565 of 570 (99.12%), reduced build 84.71% and 81.23% (no limit); every cover point of the test plan hit in both shipped builds, over the 115 runs of `make test COVERAGE=1` | `make test COVERAGE=1`, `make coverage` |
 | Formal proofs | the four invariants at 4 slopes by 8 intercepts | voted register corrects one upset copy in a cycle, unbounded (widths 1, 8, 13); one whole frame per crossing slot with its crossing's segment count and the alignment slots after reset and resync, unbounded by 4-induction (small build); no bank that a live crossing uses is written or copied into, and every crossing and frame header keeps the bank and epoch of its start, with applies, refused applies, resyncs and resets arriving freely, unbounded by 4-induction (4 layers, 4 slopes); every Hough cell read and written equals the accepted votes of its crossing, from reset with resyncs arriving freely and closes paced by the crossing schedule, unbounded by 5-induction for each of 4 lanes (8 bins), including saturation, forwarding at distances one and two and the sweep before a tag returns, every cover reached within 75 cycles; 109 s with `JOBS=2` beside the tests in `.ci/run` | `make formal` |
-| Synthesis, large build (RTL before the merge change of this revision, see known issues) | 360 MHz on ASAP7, with 50 ps setup and 20 ps hold clock uncertainty | 1,097,799 cells, 119,920 flops, 136 macros, worst setup slack +525 ps at WC before placement, 0 of 130,170 endpoints failing; the worst endpoints are in the configuration unit's register read (46 logic levels); 1,806 s of Yosys | `make synth` |
-| Synthesis, small build | 360 MHz on ASAP7, with 50 ps setup and 20 ps hold clock uncertainty | 444,754 cells, 55,854 flops, 64 macros, worst setup slack +663 ps at WC before placement, 0 of 59,533 endpoints failing; the worst endpoints are in the configuration unit's register read (43 logic levels); 749 s of Yosys with 4 cores | `make synth-small` |
+| Synthesis, large build (RTL before the merge change and the counter-event register, see known issues) | 360 MHz on ASAP7, with 50 ps setup and 20 ps hold clock uncertainty | 1,097,799 cells, 119,920 flops, 136 macros, worst setup slack +525 ps at WC before placement, 0 of 130,170 endpoints failing; the worst endpoints are in the configuration unit's register read (46 logic levels); 1,806 s of Yosys | `make synth` |
+| Synthesis, small build (RTL before the counter-event register) | 360 MHz on ASAP7, with 50 ps setup and 20 ps hold clock uncertainty | 444,754 cells, 55,854 flops, 64 macros, worst setup slack +663 ps at WC before placement, 0 of 59,533 endpoints failing; the worst endpoints are in the configuration unit's register read (43 logic levels); 749 s of Yosys with 4 cores | `make synth-small` |
 | Synthesis, reduced build (RTL before the queue-entry field macros and the merge's four-bit vote count) | flow input for the gate-level test | 221,879 cells, 506,408 gates and 33,013 flops after flattening, 1,829 s with one core; not timed | `make pnr-synth` |
-| Layout, unit by unit at the reduced sizes | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 360 MHz, with minimum and maximum delays on every port | see the table below: 7 of 13 units pass, 6 units have no finished layout | `make pnr` |
+| Layout, unit by unit at the reduced sizes | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 360 MHz, with minimum and maximum delays on every port | see the table below: 9 of 14 units pass on this revision and the framer on an earlier one; the voter's detailed routing was ended by the machine running out of memory, and the hit buffer, intake port, collector and counters were not laid out to the end on this revision, so `make pnr` has not been seen to pass as a whole | `make pnr`, `make pnr PNR_UNIT=<unit>` |
 | Gate-level reset, reduced build (netlist of the row above) | synthesized netlist, started from X in Icarus, leaves reset with every control output known | `s_hit_ready`, `m_link_data`, `i2c_sda_oe` and `cal_pulse` known in all 2,000 cycles after 8 cycles of reset, strip-pair inputs tied low | `make gl-reset` |
 | Gate-level top-level test, reduced build (netlist of the row above) | synthesized netlist passes one top-level test against the reference model | seed 1 passes: 39,453 crossings (15,045 with traffic), all 39,375 data frames, 50 register reads and 15 counters equal to the model, run log identical to the RTL run, 168 s of simulation after a 1,241 s testbench build with `JOBS=2`; seed 2 passes too (39,371 frames) and matches the RTL | `make gl-test`, `make gl-test GL_TEST_SEED=2` |
 | Same test on the RTL | as above | the same figures, 4 to 11 s of simulation | `make gl-test-rtl` |
 
-Layout of each unit at the reduced sizes (`make pnr`, slacks in ps after
-routing with 50 ps setup and 20 ps hold clock uncertainty, no unrouted net
-in any finished row). The unfinished rows were run before the clock
-uncertainty was set.
+Layout of each unit at the reduced sizes (`make pnr PNR_UNIT=<unit>` with
+the settings of this revision, slacks in ps after routing with 50 ps setup
+and 20 ps hold clock uncertainty, no unrouted net in any finished row).
+Each finished row of this revision passed `make pnr-check` with its checks.
+The fitter was
+laid out from the previous revision's files with the 100 ps setup margin
+given on the command line, so its RTL and flow settings are those of this
+revision. The framer's row
+is from an earlier revision with the same framer RTL, laid out before the
+setup margin and before the port delay and constraint checks.
 
 | Unit | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| configuration unit | 51,524 | 7,345.8 | 88 | 83 | 891 | 28 | 0 | pass |
+| voter | 46,160 after synthesis | | +98 after global routing | | | | | detailed routing ended by the machine running out of memory |
+| fitter | 45,653 | 5,589.6 | 39 | 53 | 900 | 17 | 0 | pass |
+| hit buffer | | | | | | | | not laid out on this revision |
+| intake port | | | | | | | | not laid out to the end on this revision |
+| collector | | | | | | | | not laid out on this revision |
+| counters | | | | | | | | not laid out on this revision |
+| framer (earlier revision) | 7,250 | 979.9 | 835 | 54 | 1,217 | 28 | 0 | pass |
 | timer | 2,461 | 404.1 | 910 | 28 | 1,288 | 28 | 0 | pass |
-| watchdog | 717 | 94.8 | 327 | 27 | 422 | 31 | 0 | pass |
-| fast-command decoder | 946 | 138.5 | 185 | 25 | 358 | 25 | 0 | pass |
+| merge | 2,213 | 313.4 | 126 | 24 | 332 | 25 | 0 | pass |
 | I2C target | 1,594 | 250.7 | 1,261 | 29 | 1,449 | 19 | 0 | pass |
-| merge | 2,208 | 312.3 | 124 | 29 | 331 | 27 | 0 | pass |
-| intake port | 12,538 | 1,759.3 | 221 | 59 | 374 | 18 | 0 | pass |
-| framer | 7,250 | 979.9 | 835 | 54 | 1,217 | 28 | 0 | pass |
-| voter | 46,125 | | +293 after clock tree | | | | | stopped in global routing |
-| configuration unit | 51,691 | | +262 after global routing | | | | 2,705 at half of the first detailed-routing pass | stopped in detailed routing |
-| counters | 7,861 | | +960 after global routing | | | | 944 after the first detailed-routing pass | stopped in detailed routing |
-| fitter, hit buffer, collector | | | | | | | | not laid out |
+| counter events | 994 | 94.0 | 142 | 25 | 338 | 17 | 0 | pass |
+| fast-command decoder | 946 | 138.5 | 185 | 25 | 358 | 25 | 0 | pass |
+| watchdog | 717 | 94.8 | 327 | 27 | 422 | 31 | 0 | pass |
 
 The loss and efficiency measures are defined in `doc/verification.rst`.
 
@@ -270,19 +284,32 @@ reports them without failing. Nothing here fails CI.
   of that register now lands in the merge, so the `dr5_upsets` logs differ
   from the earlier ones in the order of a few records, while the other
   top-level logs of the runs compared are byte-identical.
-- Unit layouts not finished: the configuration unit (51,691 cells) passed
-  clock-tree synthesis and global routing with +262 ps of setup slack at the
-  flow's corner and had 2,705 violations halfway through its first
-  detailed-routing pass when the work of this revision ended, the voter
-  reached clock-tree synthesis (+293 ps at WC) and was stopped in global
-  routing on a swapping machine, the counters were stopped in detailed
-  routing (944 violations after its first iteration), and the fitter, hit
-  buffer and collector were not started. The unit port
-  budgets overlap by 20% of the period, so only whole-top synthesis times
-  the paths between units. The glue in `msf_top` is in no unit layout, and
-  the intake port is laid out once, as port 0.
-- `make synth` ran on this revision's RTL before the merge change, with the
-  clock uncertainty, and passes (+525 ps). The merge change is not in it.
+- The unit port budgets overlap by 20% of the period, so only whole-top
+  synthesis (`make synth`) times the paths between units, without wires.
+  The two resync OR gates of `msf_top` are in no unit layout, and the
+  intake port is laid out once, as its last port.
+- The unit port delays are set against the ideal clock, while the flops of
+  a unit layout see about 300 ps of clock-tree insertion delay. Every input
+  path of a unit layout therefore carries a few hundred ps of hold buffers
+  that the whole design would not need, and the flow keeps a 100 ps setup
+  margin in its repairs so that the routed paths stay positive. The
+  fitter's worst path (`phase` to the road centre, 49 cells deep with its
+  hold buffers) keeps +39 ps at WC.
+- The layouts are of the reduced sizes: the large build's four-port merge
+  grant and the small build's 12-slot hit-buffer read have not been laid
+  out. `make pnr-check` does not read the flow's antenna check, which the
+  requirements do not name.
+- `make synth` ran on the RTL before the merge change and the
+  counter-event register, with the clock uncertainty, and passes (+525 ps).
+  Neither change is in it.
+- `make pnr` has not been run as a whole on this revision, so it is not
+  shown to pass. The voter with the 100 ps setup margin reached +98 ps of
+  WC setup slack after global routing twice, and both detailed routes were
+  ended by the machine running out of memory (about 15 GB each, with other
+  jobs beside them). Run it alone. The hit buffer, intake port, collector
+  and counters have not been laid out to the end since the setup margin
+  was added, and the framer only before it (see the layout table). Their
+  RTL is unchanged since, but the flow's repairs are not.
 - The netlist of `make gl-test` and `make gl-reset` was synthesized from
   the RTL before the queue-entry field macros, the merge's four-bit vote
   count and the head registers in the merge. Neither check injects upsets, so the offset decoder's check-bit
@@ -325,10 +352,10 @@ reports them without failing. Nothing here fails CI.
   module. The timer, intake ports, configuration unit and I2C target read
   the central registers, which are not among the worst paths of `make
   synth`.
-- A fresh-clone `.ci/run` of this revision passed in 893 s on the 8-core
-  machine with nothing beside it (step times in `doc/verification.rst`), of
-  which `make test COVERAGE=1` took 595 s. An earlier revision took 3,599 s
-  with a synthesis, a layout and two simulations beside it, so a loaded
+- A fresh-clone `.ci/run` of this revision's RTL passed in 3,117 s on the
+  8-core machine with two unit layouts beside it (step times in
+  `doc/verification.rst`), of which `make test COVERAGE=1` took 2,367 s.
+  The previous revision passed in 893 s with nothing beside it, so a loaded
   machine can still approach the 60-minute limit. The testbench writes
   design tables and voted registers from its test tasks, so Verilator
   evaluates the logic behind them again in every time step, about five
