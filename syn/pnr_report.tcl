@@ -1,6 +1,7 @@
 # Layout report of cells, routing and timing at both corners
 
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] report_util.tcl]
 load_design 6_final.odb 6_final.sdc
 
 set report_path $::env(MSF_REPORT)
@@ -9,16 +10,6 @@ set path_count 10
 # Time the routed parasitics with propagated clocks
 read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
-
-# Round a time in picoseconds
-proc ps { value } {
-  return [format "%.0f" $value]
-}
-
-# Strip the escapes from a name
-proc plain_name { name } {
-  return [string map {"\\" ""} $name]
-}
 
 puts "report: counting cells"
 set block [ord::get_db_block]
@@ -77,9 +68,7 @@ foreach net [$block getNets] {
 puts "report: checking constraints"
 
 # Look for unclocked flops, unconstrained endpoints and loops
-sta::redirect_string_begin
-check_setup -verbose -unconstrained_endpoints -no_clock -multiple_clock -loops -generated_clocks
-set setup_problems [string trim [sta::redirect_string_end]]
+set setup_problems [constraint_problems]
 
 puts "report: checking port delays"
 
@@ -183,13 +172,7 @@ foreach item [lrange $delay_missing 0 19] {
 }
 puts $report ""
 
-puts $report "Constraint checks"
-if { $setup_problems == "" } {
-  puts $report "constraint checks clean"
-} else {
-  puts $report "constraint checks failed"
-  puts $report $setup_problems
-}
+write_constraint_checks $report $setup_problems
 puts $report ""
 
 puts $report "Timing"

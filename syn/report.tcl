@@ -1,16 +1,12 @@
 # Synthesis report of cells and setup timing
 
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] report_util.tcl]
 load_design 1_synth.odb 1_synth.sdc
 
 set report_path $::env(MSF_REPORT)
 set corner WC
 set endpoint_count 10
-
-# Strip the escapes from a name
-proc plain_name { name } {
-  return [string map {"\\" ""} $name]
-}
 
 # Name the unit that holds a pin or an instance
 proc unit_of { name } {
@@ -22,18 +18,11 @@ proc unit_of { name } {
   return msf_top
 }
 
-# Round a time in picoseconds
-proc ps { value } {
-  return [format "%.0f" $value]
-}
-
 # Look for unclocked flops, unconstrained endpoints and loops. Run this
 # first, because the reset exception below leaves flops that only load a
 # reset value unconstrained, and the check clears paths already found.
 puts "report: checking constraints"
-sta::redirect_string_begin
-check_setup -verbose -unconstrained_endpoints -no_clock -multiple_clock -loops -generated_clocks
-set setup_problems [string trim [sta::redirect_string_end]]
+set setup_problems [constraint_problems]
 
 # Leave the reset out of this report. Until placement its net has one
 # unbuffered driver for every flop, so its delay says nothing about the logic.
@@ -203,13 +192,7 @@ if { [llength $voted_registers] == 0 } {
 puts $report ""
 
 # Constraint checks
-puts $report "Constraint checks"
-if { $setup_problems == "" } {
-  puts $report "constraint checks clean"
-} else {
-  puts $report "constraint checks failed"
-  puts $report $setup_problems
-}
+write_constraint_checks $report $setup_problems
 puts $report ""
 
 # Worst endpoints overall
