@@ -170,7 +170,7 @@ Unless a row names an earlier revision, it was measured on this revision.
 | Synthesis, large build (RTL before the merge change and the counter-event register, see known issues) | 360 MHz on ASAP7, with 50 ps setup and 20 ps hold clock uncertainty | 1,097,799 cells, 119,920 flops, 136 macros, worst setup slack +525 ps at WC before placement, 0 of 130,170 endpoints failing; the worst endpoints are in the configuration unit's register read (46 logic levels); 1,806 s of Yosys | `make synth` |
 | Synthesis, small build (RTL before the counter-event register) | 360 MHz on ASAP7, with 50 ps setup and 20 ps hold clock uncertainty | 444,754 cells, 55,854 flops, 64 macros, worst setup slack +663 ps at WC before placement, 0 of 59,533 endpoints failing; the worst endpoints are in the configuration unit's register read (43 logic levels); 749 s of Yosys with 4 cores | `make synth-small` |
 | Synthesis, reduced build (RTL before the queue-entry field macros and the merge's four-bit vote count) | flow input for the gate-level test | 221,879 cells, 506,408 gates and 33,013 flops after flattening, 1,829 s with one core; not timed | `make pnr-synth` |
-| Layout, unit by unit at the reduced sizes | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 360 MHz, with minimum and maximum delays on every port | see the table below: 9 of 14 units pass on this revision and the framer on an earlier one; the voter's detailed routing was ended by the machine running out of memory, and the hit buffer, intake port, collector and counters were not laid out to the end on this revision, so `make pnr` has not been seen to pass as a whole | `make pnr`, `make pnr PNR_UNIT=<unit>` |
+| Layout, unit by unit at the reduced sizes | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 360 MHz, with minimum and maximum delays on every port | see the table below: 8 of 14 units pass on this revision and the framer on an earlier one; the voter's detailed routing was ended by the machine running out of memory, and the hit buffer, intake port, collector and counters were not laid out to the end on this revision, so `make pnr` has not been seen to pass as a whole | `make pnr`, `make pnr PNR_UNIT=<unit>` |
 | Gate-level reset, reduced build (netlist of the row above) | synthesized netlist, started from X in Icarus, leaves reset with every control output known | `s_hit_ready`, `m_link_data`, `i2c_sda_oe` and `cal_pulse` known in all 2,000 cycles after 8 cycles of reset, strip-pair inputs tied low | `make gl-reset` |
 | Gate-level top-level test, reduced build (netlist of the row above) | synthesized netlist passes one top-level test against the reference model | seed 1 passes: 39,453 crossings (15,045 with traffic), all 39,375 data frames, 50 register reads and 15 counters equal to the model, run log identical to the RTL run, 168 s of simulation after a 1,241 s testbench build with `JOBS=2`; seed 2 passes too (39,371 frames) and matches the RTL | `make gl-test`, `make gl-test GL_TEST_SEED=2` |
 | Same test on the RTL | as above | the same figures, 4 to 11 s of simulation | `make gl-test-rtl` |
