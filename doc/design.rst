@@ -1817,12 +1817,9 @@ pnr PNR_UNIT=<unit>`` with the settings of this revision (slacks in ps at
 360 MHz with the clock uncertainty of Port constraints, after routing, with
 the routed parasitics). The cell count excludes tap and filler cells. The
 framer's row comes from an earlier revision with the same RTL, before the
-setup margin. The voter reached +98 ps of WC setup slack after global
-routing with the setup margin, and its detailed routing, which needs about
-15 GB, was ended twice by the machine running out of memory with other
-jobs beside it. The hit buffer, the intake port, the collector and the
-counters have not been laid out to the end with the settings of this
-revision.
+setup margin. The voter, the hit buffer, the intake port, the collector
+and the counters have no finished layout with the settings of this
+revision. The known issues of the README say how far each got.
 
 ==================  ======  ==========  =========  ========  =========  ========  ====  ======
 Unit                Cells   Area (um2)  WC setup   WC hold   BC setup   BC hold   DRC   Result
